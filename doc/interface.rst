@@ -1,0 +1,667 @@
+Neckar-VR interface specification
+=================================
+
+Neckar-VR regulates up to two output rails with up to twelve interleaved buck phases on one
+600 MHz clock. This document specifies everything seen at the ports of ``nvr_top`` and in its
+registers, fully enough to build a reference model and tests from it. The internal structure is
+described in the design description (``design.rst``).
+
+Builds
+------
+
+Both builds come from the same RTL and differ only in two parameters of ``nvr_top``.
+
+============  =========  ==========  ===================================================
+Build         NUM_RAILS  NUM_PHASES  Phase-to-rail map
+============  =========  ==========  ===================================================
+Large         2          12          any split, written while the affected rails are off
+Small         1          4           every phase on rail 0
+============  =========  ==========  ===================================================
+
+Register offsets do not depend on the build. Registers of a rail or phase that the build does
+not have are unmapped.
+
+Clock and reset
+---------------
+
+There is one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. Every register
+and every piece of control state takes its reset value on a clock edge with ``i_rst_n`` low.
+
+While ``i_rst_n`` is low:
+
+* ``o_pwm_high``, ``o_pwm_low`` and ``o_stage_en`` are low for every phase,
+* ``o_vadc_start``, ``o_duty_valid`` and ``o_irq`` are low,
+* ``o_pready`` is low, so no APB transfer completes, and ``o_pslverr`` is low,
+* ADC strobes and stage fault flags are ignored.
+
+The outputs above are registered, so they are low from the first clock edge with reset low.
+A transfer whose access phase starts in the first cycle after reset is released completes
+normally. Reset ends every transfer, pulse, commit, slew, hiccup and fault record in progress,
+and it clears isolations, the fault log and all counters.
+
+Ports
+-----
+
+All inputs other than ``i_stage_fault`` are synchronous to ``i_clk``.
+
+=================  =====  ====================  =================================================
+Port               Dir    Width                 Meaning
+=================  =====  ====================  =================================================
+i_clk              in     1                     clock, 600 MHz
+i_rst_n            in     1                     synchronous reset, active low
+i_psel             in     1                     APB4 select
+i_penable          in     1                     APB4 enable
+i_pwrite           in     1                     APB4 write
+i_paddr            in     12                    APB4 byte address
+i_pwdata           in     32                    APB4 write data
+i_pstrb            in     4                     APB4 byte strobes
+i_pprot            in     3                     APB4 protection, ignored
+o_pready           out    1                     APB4 ready
+o_pslverr          out    1                     APB4 error, the transfer had no effect
+o_prdata           out    32                    APB4 read data
+o_vadc_start       out    NUM_RAILS             conversion request, one cycle per sample event
+i_vadc_valid       in     NUM_RAILS             voltage sample strobe
+i_vadc_data        in     NUM_RAILS x 12        voltage code, 0.5 mV per LSB
+i_iadc_valid       in     NUM_PHASES            current sample strobe, free running
+i_iadc_data        in     NUM_PHASES x 10       current code
+o_pwm_high         out    NUM_PHASES            high-side command
+o_pwm_low          out    NUM_PHASES            low-side command
+o_stage_en         out    NUM_PHASES            power-stage enable
+i_stage_fault      in     NUM_PHASES            power-stage fault flag, asynchronous, high = fault
+o_irq              out    1                     interrupt, level
+o_duty_valid       out    NUM_RAILS             duty trace strobe
+o_duty             out    NUM_RAILS x 16        duty trace value
+=================  =====  ====================  =================================================
+
+Multi-bit per-rail and per-phase ports are packed with rail or phase 0 in the least significant
+slice, so ``i_vadc_data[11:0]`` is rail 0.
+
+APB4
+~~~~
+
+Every transfer takes exactly one wait state. ``o_pready`` is low in the first cycle of the access
+phase (``i_psel`` and ``i_penable`` high) and high in the second, together with ``o_prdata`` and
+``o_pslverr``. A write takes effect on the clock edge that ends its second access cycle. A read
+returns the register contents as they were at the start of that second cycle. Byte strobes apply
+to writes of read-write fields: a byte with its strobe low keeps its value. For write-one
+(command and clear) bits only strobed bytes count. ``i_pstrb`` is ignored on reads and
+``i_pprot`` is ignored always.
+
+A refused transfer completes with ``o_pslverr`` high and has no effect at all, even on fields of
+the same word that would have been legal. A refused read returns zero. The refused accesses are
+listed in `Refused accesses`_.
+
+Voltage ADC
+~~~~~~~~~~~
+
+``o_vadc_start[r]`` is a one-cycle request issued at every sample event of rail ``r`` (see
+`Sample grid`_) while the rail is not off. The ADC answers with a one-cycle ``i_vadc_valid[r]``
+and the code on ``i_vadc_data[r]`` in the same cycle. The code is unsigned at 0.5 mV per LSB. Any
+conversion latency is allowed, but an answer later than the rail's ADC timeout is a fault.
+
+Every ``i_vadc_valid`` strobe of a rail that is not off is accepted as a sample, requested or
+not. Strobes of a rail that is off are ignored. A rail in soft start or run passes each accepted
+sample to its compensator, and every such sample produces exactly one duty command (see
+`Duty trace`_) unless a third sample replaces it in the hold register (see `Sample hold`_).
+
+Current ADC
+~~~~~~~~~~~
+
+Each phase's current ADC runs free and strobes ``i_iadc_valid[p]`` with the code on
+``i_iadc_data[p]``. The interval between strobes must be at most 16 cycles. The sample strobed at
+cycle ``t`` was taken at cycle ``t - L`` where ``L`` is the conversion latency in ``IADC_CFG``.
+The code is unsigned and reads the zero-current point at the phase's programmed zero offset.
+
+Power stages
+~~~~~~~~~~~~
+
+Each phase drives a three-state PWM and an enable.
+
+============  ===========  =====================================
+o_pwm_high    o_pwm_low    Stage state
+============  ===========  =====================================
+1             0            high side on
+0             1            low side on
+0             0            off (both FETs off, diode path)
+1             1            never driven
+============  ===========  =====================================
+
+``o_stage_en[p]`` is high while the phase is waking, active, shedding, or held low by a crowbar
+after having been enabled. The PWM outputs are off whenever ``o_stage_en[p]`` is low.
+``i_stage_fault[p]`` is synchronized by two flops, so a fault flag acts at most 4 cycles after
+it rises (see `Phase isolation`_).
+
+Duty trace
+~~~~~~~~~~
+
+``o_duty_valid[r]`` is high for one cycle with ``o_duty[r]`` when rail ``r`` hands a new duty
+command to its modulators. The duty is an unsigned fraction, ``duty / 65536``. The sense-to-duty
+latency is counted from the cycle of ``i_vadc_valid[r]`` to the cycle of the matching
+``o_duty_valid[r]`` and is never more than 40 cycles. Duties of one rail come out in the order of
+their samples.
+
+Number formats
+--------------
+
+==========================  =======================  ===========================================
+Quantity                    Format                   Meaning
+==========================  =======================  ===========================================
+voltage code                unsigned 12              0.5 mV per LSB
+voltage offset trim         signed 12                codes subtracted from the raw code
+voltage gain trim           unsigned Q2.14           16384 is a gain of 1.0
+current code                unsigned 10              raw current ADC code
+current zero offset         unsigned 10              code that reads zero current
+current gain trim           unsigned Q4.12           4096 is a gain of 1.0
+phase current               signed 16                trimmed, one LSB is one current unit
+rail current                signed 20                sum of phase currents
+slewed target               unsigned 12.16           code with 16 fraction bits
+slew rate                   unsigned 0.16            codes per cycle
+load line                   unsigned 0.16            codes per current unit
+error                       signed 16                codes
+coefficient                 signed Q3.20             24 bits
+accumulator, history y      signed Q1.30             32 bits, duty 1.0 is 2^30
+duty                        unsigned 0.16            ``duty / 65536``
+on-time                     unsigned 11.4            counts with four dither bits, 15 bits
+period P                    unsigned 11              counts of ``i_clk``, 300 to 1500
+share trim                  signed 8.4               counts with four fraction bits, 12 bits
+weight                      unsigned Q2.14           16384 is 1.0
+==========================  =======================  ===========================================
+
+The testbench plant programs the current gain trim so that one current unit is 1/16 A.
+
+Voltage path
+------------
+
+Sample grid
+~~~~~~~~~~~
+
+Each rail has a master counter that runs from 0 to ``P - 1`` while the rail is not off and is
+held at 0 while it is off. The cycle in which it is 0 after counting is the rail's period
+boundary. Let ``S`` be the number of phases assigned to the rail and
+``step(N) = (P * recip(N)) >> 16`` with the constant table ``recip(N) = floor(65536 / N)`` for
+``N`` from 1 to 12. The rail's sample events are the cycles in which the master counter equals
+``k * step(S)`` for ``k`` from 0 to ``S - 1``, and ``o_vadc_start`` pulses in the cycle after
+each. ``S`` cannot change while the rail is on. Shedding, adding and isolating phases leave the
+grid alone.
+
+Voltage trim
+~~~~~~~~~~~~
+
+An accepted raw code ``c`` of rail ``r`` becomes the trimmed sample
+
+``v = clamp(((c - VOFFSET) * VGAIN + 8192) >>> 14, 0, 4095)``
+
+with ``VOFFSET`` and ``VGAIN`` from the rail's active ``VTRIM``. Every comparison with OV, UV and
+release codes, the compensator and the telemetry use ``v``.
+
+Compensator arithmetic
+~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model must reproduce the following bit for bit. ``sat32`` saturates to the signed
+32-bit range, ``>>>`` is an arithmetic shift and ``round20(x) = sat32((x + 2^19) >>> 20)``.
+
+1. Error: ``e[n] = sat16(T - D - v[n])``. ``T`` is the integer part of the slewed target and
+   ``D`` the droop, both taken in the cycle the trimmed sample is handed to the compensator
+   (4 cycles after ``i_vadc_valid``) and held with it.
+2. Droop: ``D = min((R_LL * max(I_rail, 0)) >> 16, 4095)`` with ``R_LL`` from ``DROOP`` and
+   ``I_rail`` the rail current of the most recent boundary, recomputed by the time
+   ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from soft start until the first
+   rail current arrives.
+3. Products: each coefficient ``c`` multiplies a 32-bit operand. Error terms use
+   ``e << 16`` and output terms use the history value ``y``. A product is
+   ``round20(c * operand)``.
+4. Partial sum: ``p[n] = 0`` and then, saturating after every addition, add the products of
+   ``b1 e[n-1]``, ``b2 e[n-2]``, ``b3 e[n-3]``, ``a2 y[n-2]``, ``a3 y[n-3]`` and ``a1 y[n-1]``
+   in that order.
+5. Output: ``u[n] = sat32(p[n] + round20(b0 * (e[n] << 16)))``.
+6. History: ``y[n] = min(max(u[n], DMIN << 14), DMAX << 14)`` with ``DMIN`` and ``DMAX`` from
+   ``DUTY_LIMIT``. Only ``y[n]`` enters the history.
+7. Boost: with ``BOOST`` enabled and ``|e[n]| > THR``,
+   ``b[n] = sign(e[n]) * ((|e[n]| - THR) << SHIFT)``, otherwise 0.
+8. Duty: ``d[n] = min(max((y[n] >>> 14) + b[n], DMIN), DMAX)``, the traced value.
+9. On-time: ``t[n] = (d[n] * P) >> 12``, 15 bits.
+
+The filter is ``u = b0 e[n] + b1 e[n-1] + b2 e[n-2] + b3 e[n-3] + a1 y[n-1] + a2 y[n-2] + a3 y[n-3]``.
+For SciPy this is ``b = [b0, b1, b2, b3]`` and ``a = [1, -a1, -a2, -a3]``.
+
+All seven coefficients of one output come from the same bank, the bank that was active when
+that output's partial sum started. The partial sum of output ``n`` starts in the cycle sample
+``n - 1`` starts its update (the cycle its trimmed sample is handed over, or later if it was
+held), so the first sample after a commit still uses the old bank and the one after it the new.
+The first output after soft start uses the bank active at the start. The history (``e`` and ``y`` of the last three samples) and
+the partial sum are zero when the rail enters soft start, so the first output is
+``round20(b0 * (e[0] << 16))`` after saturation and clamps.
+
+Sample hold
+~~~~~~~~~~~
+
+A rail's compensator is busy from a sample's entry until the next partial sum is complete,
+about 18 cycles. A sample that arrives while its rail is busy waits in a one-deep hold register
+and starts as soon as the rail is free, still within the 40-cycle bound. A sample that arrives
+while one is held replaces it. The replaced sample produces no duty and increments the rail's
+saturating ``OVERRUN`` counter.
+
+Period and on-time
+~~~~~~~~~~~~~~~~~~
+
+When a commit changes ``P``, the held duty is multiplied by the new ``P`` at the boundary where
+it takes effect, so every period that starts with the new length uses an on-time that matches it.
+
+Modulators
+----------
+
+Pulse placement
+~~~~~~~~~~~~~~~
+
+Each running phase has its own counter ``c`` from 0 to ``L - 1``, where ``L`` is the length of its
+present period, normally ``P``. At the start of each period the phase takes its width from the
+rail's on-time ``t`` plus its share trim ``s`` (both with four fraction bits):
+
+* ``x = clamp(t + s, 0, 2^15 - 1)``, integer part ``w = x >> 4``, fraction ``f = x & 15``;
+* dither: with a per-phase four-bit period index ``k``, ``w`` grows by one when
+  ``bitrev4(k) < f``, so exactly ``f`` of every 16 consecutive periods are one count longer;
+* skip: if ``w`` is below ``SKIP`` the period has no pulse;
+* limits: otherwise ``w = min(max(w, MIN_ON), L - MIN_OFF)``.
+
+With ``h = L >> 1``, the high side turns on when ``c`` reaches ``h - ceil(w / 2)`` and off when ``c``
+reaches ``h + floor(w / 2)``, so a pulse is exactly ``w`` counts long. A new duty that arrives
+during a period recomputes ``w`` (with the same ``k``) and moves whichever edges are still ahead.
+Each edge happens at most once per period, so a period has at most one pulse.
+
+Dead time and timing limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every change between high and low passes through off for exactly ``DEAD`` cycles. The low side
+turns off ``DEAD`` cycles before the rising edge, and turns on ``DEAD`` cycles after the falling
+edge. The rising edge, once the low side has turned off for it, is fixed. The high time of a
+pulse is never shorter than ``MIN_ON`` unless a fault forces the phase off or low, and the time
+from a falling edge to the next rising edge is never shorter than ``MIN_OFF``.
+
+In a skipped period the phase holds low, or off when the rail's ``DIODE_EMU`` bit is set.
+
+Interleaving
+~~~~~~~~~~~~
+
+The ``N`` active phases of a rail take slots 0 to ``N - 1`` in order of phase index. Slot ``k``
+has the offset ``k * step(N)``. A phase is aligned when its counter starts at 0 in the cycle the
+master counter equals its offset. At the start of each of its periods, a phase whose start
+missed its offset by ``d`` counts (taken in ``(-P/2, P/2]``) lengthens or shortens that period by
+``d``, limited to ``P >> 2``. A phase is therefore aligned again at most two periods after ``N``
+changes, with one pulse in every period.
+
+A change of ``P`` committed at a boundary does not end any phase's period early. A phase that is
+inside a period with the old ``P`` at the boundary finishes that period with the old length and
+the last on-time it had before the boundary, and takes the new ``P`` and the new on-time at its
+own next period start. From there it moves to its new offset by the rule above. A second commit
+that changes ``P`` waits until every phase of the rail has started a period with the present
+``P``.
+
+Output priority
+~~~~~~~~~~~~~~~
+
+==========  ========================================  ==========================================
+Priority    Condition                                 Outputs
+==========  ========================================  ==========================================
+1           phase isolated                            high, low and enable low
+2           rail OV crowbar                           low, for phases whose enable is high
+3           rail off, fault or phase not driving      off, enable as the phase state says
+4           normal modulation                         high, low and off as above
+==========  ========================================  ==========================================
+
+The crowbar never raises a stage enable.
+
+Rail sequencing
+---------------
+
+================  ==========================================================================
+State             Behaviour
+================  ==========================================================================
+OFF               master counter held, no requests, phases off with enables low
+SOFT_START        target slews from 0 to ``VTARGET``, UV masked, phases regulate
+RUN               target slews to each committed ``VTARGET``
+FAULT             prot state is crowbar, hiccup or latched; compensator history cleared
+================  ==========================================================================
+
+Setting ``EN`` moves an off rail to soft start, which enters run when the slewed target equals
+the committed target. Clearing ``EN`` moves the rail to off at once from any state and clears
+its fault response, hiccup retry count and effective OV/UV window. A rail fault moves the rail to
+FAULT. A hiccup restart or a fault clear of a latched rail with ``EN`` set starts a new soft
+start.
+
+Slewing
+~~~~~~~
+
+The slewed target ``T`` is 12.16. In each cycle of soft start or run it moves toward the committed
+target by ``SLEW_RATE`` (0.16 codes per cycle) and stops on it exactly. A rate of 0 jumps in one
+cycle. ``T`` is 0 while the rail is off or in fault, so soft start is the same slew from zero.
+``STATUS.SLEW_DONE`` is high while ``T`` equals the committed target.
+
+Commit
+~~~~~~
+
+Shadowed fields are written to shadow copies. Writing 1 to ``CTRL.COMMIT`` requests a commit.
+For a rail that is off the shadow copies move to the active copies on the next clock edge. For a
+rail that is on they move at the rail's next period boundary, and a commit that changes ``P``
+also waits until every phase runs the present ``P``. All fields of the rail move in the same
+cycle. ``STATUS.COMMIT_PENDING`` is high from the request to the move. A write to any shadowed
+register of the rail while its commit is pending is refused. Writing ``COMMIT`` again while one
+is pending has no effect.
+
+Coefficient banks
+~~~~~~~~~~~~~~~~~
+
+Each rail has two banks of seven coefficients. ``BANK.SELECT`` is a shadowed field and the bank
+it names after a commit is the active bank. A swap takes effect at the first partial sum that
+starts after the commit, and the old bank stays in use until the last duty computed from it has
+been issued. ``STATUS.SWAP_DONE`` is high when no duty in flight uses the inactive bank and no
+swap is pending.
+
+Phase management
+----------------
+
+Every phase assigned to a rail is in one of the states off, waking, active, shedding or
+isolated. The active count ``N`` of a rail counts its waking and active phases.
+
+* Soft start activates the lowest-indexed healthy assigned phases, ``min(PHASE_MAX, healthy)``
+  of them, directly (no wake time).
+* With ``AUTO`` set, at each boundary in run the rail current is compared with
+  ``N * ADD_LEVEL`` and ``(N - 1) * SHED_LEVEL``. After ``DEBOUNCE`` consecutive boundaries above
+  the add level the lowest-indexed healthy unused phase is added, if ``N < PHASE_MAX``. After
+  ``DEBOUNCE`` consecutive boundaries below the shed level the highest-indexed active phase is
+  shed, if ``N > PHASE_MIN``. The count restarts after every add or shed.
+* An added phase raises its enable, waits ``WAKE * 16`` cycles, and starts its first period at
+  its own slot offset.
+* A shed phase leaves ``N`` at once, completes the period it is in, including its pulse, and then
+  goes off with its enable low.
+* An isolation removes the phase at once. If that takes ``N`` below ``PHASE_MIN`` or to zero,
+  the lowest-indexed healthy unused phases are added in the same update, enough to restore
+  ``min(PHASE_MIN, healthy)``, and counted as present while they wake.
+* A shed that would leave the rail with no phase is cancelled. Add, shed and isolation requests
+  of one cycle are merged in one update.
+* A rail in soft start or run with no waking or active phase has no phase left, which is a rail
+  fault in the same cycle.
+
+Current path and sharing
+------------------------
+
+Captures
+~~~~~~~~
+
+A phase's valley capture is the last current sample taken before its rising edge and its peak
+capture is the first sample taken after its falling edge, where a sample strobed at cycle ``t``
+counts as taken at ``t - L``. In a skipped period both captures are the latest sample. A capture
+at code 0 or 1023 is clipped. At the end of each period of a waking, active or shedding phase the
+period average is
+
+``i = ((valley + peak - 2 * ZERO) * GAIN + 4096) >>> 13``
+
+in current units, unless a capture is clipped, in which case the average keeps its previous
+value and the period is marked clipped. The rail current is the sum of the latest averages of
+the rail's active phases, taken at each boundary.
+
+Balance law
+~~~~~~~~~~~
+
+With sharing enabled, each unclipped period average of an active phase updates that phase once.
+The weighted current is ``w = (i * WEIGHT) >>> 14`` with weighting on, ``i`` otherwise. The rail
+mean ``m`` is the sum of the latest weighted currents of the rail's active phases that have
+delivered an average since they became active, times ``recip`` of their number, ``>>> 16``. With
+``err = m - w``, the integrator ``q`` (8.4 counts with 8 more fraction bits) becomes
+``clamp(q + KI * err, -BOUND << 8, BOUND << 8)`` and the trim is
+``clamp(((KP * err) >>> 8) + (q >>> 8), -BOUND, BOUND)``. A phase that is added, shed or isolated
+has ``q`` and its trim cleared, and with sharing disabled every trim is zero.
+
+Telemetry is not part of regulation and never changes a duty.
+
+Protection
+----------
+
+Phase faults
+~~~~~~~~~~~~
+
+=========================  ==================================================  ===================
+Fault                      Detection                                           Response
+=========================  ==================================================  ===================
+overcurrent                raw code above ``OC_LIMIT`` while the high side is  pulse ends, or the
+                           on past ``MIN_ON`` blanking, or before the rising   rise waits, for
+                           edge of the period                                  this period; count
+stage fault                synchronized ``i_stage_fault`` high                 isolate
+dead phase                 see below                                           isolate
+current ADC timeout        no strobe for ``IADC_TIMEOUT`` cycles while the     isolate
+                           phase is waking, active or shedding
+=========================  ==================================================  ===================
+
+Dead-phase detection uses each period's valley and peak captures of a phase that was high for at
+least ``DEAD_MIN_ON`` cycles in that period. If neither capture is clipped (code 0 or 1023), the
+period is dead when ``peak - valley < DEAD_RIPPLE``. If both captures are clipped at the same end,
+the period is dead unless the latest captures of every active phase of the rail are also
+clipped. Otherwise the period decides nothing. One dead period isolates the phase.
+
+Phase isolation
+~~~~~~~~~~~~~~~
+
+An isolated phase has high, low and enable low from the cycle after detection, whatever else is
+requested, until software clears it in ``PHASE_ISO``. A clear while the cause is still present
+(stage fault high, or current ADC still silent) has no effect. A cleared phase is off, healthy
+and unused. Isolations survive hiccups.
+
+Rail faults
+~~~~~~~~~~~
+
+==================  ==========================================================  ================
+Fault               Detection                                                   Response
+==================  ==========================================================  ================
+OV                  a trimmed sample above the effective OV code                crowbar
+UV                  ``UV_COUNT`` consecutive samples below the effective UV     off
+                    code, masked in soft start
+voltage ADC timeout no answer within ``VADC_TIMEOUT`` cycles of the oldest      off
+                    unanswered request
+no phase left       see `Phase management`_                                     off
+==================  ==========================================================  ================
+
+Rail faults are detected only in soft start and run. In the crowbar the rail's phases that have
+their enable high are held low until a sample at or below ``OV_RELEASE`` arrives, and then they
+go off. A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles and
+restarts with a soft start, or latches off when ``LATCH_MODE`` is set. A hiccup restart that
+would exceed a nonzero ``RETRY_LIMIT`` of consecutive restarts, or would find no healthy
+assigned phase, latches instead and logs a retry-limit record. Writing ``CTRL.FAULT_CLEAR``
+leaves the latched state.
+
+The effective window starts as the active OV and UV codes. At each commit it widens to include
+the new window (the higher OV and the lower UV of the effective and new codes). It narrows to the
+new window once the slew has ended and a sample lies inside the new window. ``WINDOW`` shows the
+effective codes.
+
+Fault log
+~~~~~~~~~
+
+Every fault source (each rail's OV, UV, voltage ADC timeout, no phase left and retry limit, and
+each phase's stage fault, dead phase and current ADC timeout) has a pending bit, set by its
+event. Pending bits drain into a 16-entry FIFO one record per cycle, rail sources before phase
+sources, rail 0 before rail 1, phase 0 first, and lower fault code first within a rail or phase.
+A full log keeps its oldest records and the rest stay pending. An event whose own pending bit is
+still set sets the sticky ``OVERFLOW`` bit and gets no record. A phase fault event is raised only
+for a phase that is not yet isolated.
+
+A record is ``{valid, code[3:0], rail, phase[3:0], stamp[15:0]}`` at bits 31, 27:24, 20, 19:16
+and 15:0. The stamp is bits 25:10 of a free-running cycle counter at the time the record is
+written. Reading ``FAULT_LOG`` returns the head with ``valid`` set and removes it, or returns zero
+when the log is empty.
+
+Interrupt
+~~~~~~~~~
+
+Each bit of ``IRQ_STATUS`` is set by its event and cleared by writing 1. ``o_irq`` is high, one
+cycle later, while any bit is set in both ``IRQ_STATUS`` and ``IRQ_MASK``.
+
+Requests that meet
+------------------
+
+=========================================  ======================================================
+Meeting                                    Outcome
+=========================================  ======================================================
+shadow write while commit pending          refused
+commit request and boundary in one cycle   the commit waits for the next boundary
+coefficient write and bank swap            writes to either bank refused from the request until
+                                           swap done
+map write with a rail on                   refused if it moves a phase to or from that rail
+FAULT_LOG read and new record in one cycle both happen, the read sees the log as it was
+IRQ write 1 and new event in one cycle     the event wins, the bit stays set
+PHASE_ISO clear and new fault in one cycle the fault wins, the phase stays isolated
+sample while the rail is busy              held, a third replaces it and counts an overrun
+add, shed and isolation in one cycle       merged in one update, isolation first
+OV and another rail fault in one cycle     crowbar, both logged
+two rails faulting in one cycle            both logged, rail 0 first
+EN cleared during a pending commit         commit completes at once
+=========================================  ======================================================
+
+Refused accesses
+----------------
+
+A refused access completes with ``o_pslverr`` high and changes nothing.
+
+* Unmapped address, including the blocks of a rail or phase the build does not have.
+* Write to a read-only register.
+* Write to a shadowed register of a rail whose commit is pending.
+* ``PERIOD`` written outside 300 to 1500.
+* Coefficient write to the active bank, to a bank still in use, or to either bank while a swap is
+  pending.
+* ``PHASE_ASSIGN`` or ``PHASE_RAIL`` write that would move a phase to or from a rail that is not
+  off.
+* ``CTRL`` write that sets ``EN`` on a rail with no healthy assigned phase.
+
+Register map
+------------
+
+Access types: RW read-write, RO read-only, W1C write 1 to clear, W1 write 1 to act (reads 0).
+Shadowed fields (S) go to the active copy at commit. Reserved bits read 0 and ignore writes.
+
+Global block
+~~~~~~~~~~~~
+
+======  =================  ======  ======  ============  ==============================================
+Offset  Register           Bits    Access  Reset         Field
+======  =================  ======  ======  ============  ==============================================
+0x000   ID                 31:0    RO      0x4E565200    identification
+0x004   BUILD              7:0     RO      NUM_RAILS     rails in this build
+\                          15:8    RO      NUM_PHASES    phases in this build
+\                          31:16   RO      0x0100        version
+0x008   IRQ_STATUS         11:0    W1C     0             see the interrupt bits below
+0x00C   IRQ_MASK           11:0    RW      0             1 enables the bit
+0x010   PHASE_ASSIGN       11:0    RW      all ones      phase in use
+0x014   PHASE_RAIL         11:0    RW      0             rail of the phase, read-only 0 in the small build
+0x018   PHASE_ISO          11:0    W1C     0             phase isolated, write 1 to request a clear
+0x01C   IADC_CFG           3:0     RW      0             current ADC conversion latency, cycles
+\                          15:8    RW      64            current ADC timeout, cycles
+0x020   DEAD_CFG           9:0     RW      0             DEAD_RIPPLE, codes, 0 disables the check
+\                          23:16   RW      0             DEAD_MIN_ON, cycles
+0x024   FAULT_LOG          31:0    RO      0             head record, reading removes it
+0x028   FAULT_LOG_STATUS   4:0     RO      0             records in the log
+\                          8       W1C     0             OVERFLOW, sticky
+0x02C   TIME               31:0    RO      0             free-running cycle counter
+======  =================  ======  ======  ============  ==============================================
+
+``PHASE_ASSIGN`` resets to the build's phases, ``(1 << NUM_PHASES) - 1``.
+
+Interrupt bits: 0 and 1 rail fault of rail 0 and 1, 2 phase isolated, 3 log record written, 4 log
+overflow, 5 and 6 commit done, 7 and 8 slew done (rising), 9 and 10 swap done (rising), 11
+sample overrun.
+
+Per-rail block
+~~~~~~~~~~~~~~
+
+Rail ``r`` is at ``0x100 + 0x100 * r``.
+
+======  ============  ======  ======  =========  =====================================================
+Offset  Register      Bits    Access  Reset      Field
+======  ============  ======  ======  =========  =====================================================
+0x00    CTRL          0       RW      0          EN, rail enable
+\                     1       RW      0          LATCH_MODE, 1 latches off on a fault
+\                     8       W1      0          COMMIT, reads 1 while pending
+\                     9       W1      0          FAULT_CLEAR
+0x04    STATUS        2:0     RO      0          rail state: 0 off, 1 soft start, 2 run, 3 fault
+\                     5:4     RO      0          prot state: 0 normal, 1 crowbar, 2 hiccup, 3 latched
+\                     8       RO      0          COMMIT_PENDING
+\                     9       RO      1          SLEW_DONE
+\                     10      RO      1          SWAP_DONE
+\                     11      RO      0          active bank
+\                     19:16   RO      0          active count N
+\                     23:20   RO      0          assigned count S
+\                     27:24   RO      0          healthy assigned count
+0x08    PERIOD        10:0    RW S    600        P, counts
+0x0C    VTARGET       11:0    RW S    0          target code
+0x10    SLEW          15:0    RW S    0          slew rate, 0.16 codes per cycle
+0x14    DROOP         15:0    RW S    0          load line R_LL, 0.16 codes per current unit
+0x18    DUTY_LIMIT    15:0    RW S    0          DMIN
+\                     31:16   RW S    0xE000     DMAX
+0x1C    BOOST         11:0    RW S    0          THR, codes
+\                     19:16   RW S    0          SHIFT
+\                     24      RW S    0          enable
+0x20    OV            11:0    RW S    0xFFF      OV code
+\                     27:16   RW S    0          OV_RELEASE code
+0x24    UV            11:0    RW S    0          UV code
+\                     23:16   RW S    0          UV_COUNT, 0 acts as 1
+0x28    PWM_TIMING    7:0     RW S    16         MIN_ON, counts
+\                     15:8    RW S    16         MIN_OFF, counts
+\                     21:16   RW S    8          DEAD, counts
+\                     31:24   RW S    4          SKIP, counts
+0x2C    PWM_MODE      0       RW S    0          DIODE_EMU
+0x30    PHASE_CTRL    3:0     RW S    1          PHASE_MIN
+\                     7:4     RW S    12         PHASE_MAX
+\                     15:8    RW S    4          DEBOUNCE, boundaries
+\                     23:16   RW S    4          WAKE, units of 16 cycles
+\                     24      RW S    0          AUTO add and shed
+0x34    PHASE_LEVEL   15:0    RW S    0          ADD_LEVEL, current units per phase
+\                     31:16   RW S    0          SHED_LEVEL, current units per phase
+0x38    SHARE         7:0     RW S    0          KP
+\                     15:8    RW S    0          KI
+\                     27:16   RW S    0          BOUND, share trim limit, 8.4 counts
+\                     28      RW S    0          share enable
+\                     29      RW S    0          weight enable
+0x3C    BANK          0       RW S    0          SELECT, active bank after commit
+0x40    VTRIM         11:0    RW S    0          VOFFSET, signed codes
+\                     31:16   RW S    0x4000     VGAIN, Q2.14
+0x44    VADC_TIMEOUT  11:0    RW      128        voltage ADC timeout, cycles
+0x48    HICCUP        15:0    RW      64         HICCUP_TIME, units of 1024 cycles
+\                     19:16   RW      0          RETRY_LIMIT, 0 is unlimited
+0x4C    TELEM_CFG     3:0     RW      4          average shift
+0x50    TELEM_V       15:0    RO      0          average trimmed voltage, 12.4 codes
+0x54    TELEM_I       23:0    RO      0          average rail current, signed 20.4
+0x58    SLEW_VALUE    11:0    RO      0          integer part of the slewed target
+0x5C    OVERRUN       15:0    RO      0          replaced samples, saturating
+0x60    FAULT_STATUS  3:0     RO      0          last rail fault code
+\                     11:8    RO      0          consecutive hiccup restarts
+0x64    WINDOW        11:0    RO      0xFFF      effective OV code
+\                     27:16   RO      0          effective UV code
+======  ============  ======  ======  =========  =====================================================
+
+The telemetry averages are exponential: ``A += ((x << 4) - A) >>> TELEM_SHIFT`` at each trimmed
+sample for ``TELEM_V`` and at each boundary for ``TELEM_I``. They are zero while the rail is off.
+
+Coefficients
+~~~~~~~~~~~~
+
+Coefficient ``k`` of bank ``b`` of rail ``r`` is at ``0x400 + 0x80 * r + 0x40 * b + 4 * k``, in
+the order b0, b1, b2, b3, a1, a2, a3 (``k`` from 0 to 6). Each is RW, signed Q3.20 in bits 23:0,
+read back sign-extended to 32 bits, reset 0. Byte strobes apply.
+
+Per-phase block
+~~~~~~~~~~~~~~~
+
+Phase ``p`` is at ``0x800 + 0x20 * p``.
+
+======  ==========  ======  ======  =========  ==================================================
+Offset  Register    Bits    Access  Reset      Field
+======  ==========  ======  ======  =========  ==================================================
+0x00    ITRIM       9:0     RW      0          zero offset, codes
+\                   31:16   RW      0x1000     gain, Q4.12
+0x04    OC_LIMIT    9:0     RW      0x3FF      overcurrent limit, raw code
+0x08    WEIGHT      15:0    RW      0x4000     temperature weight, Q2.14
+0x0C    PH_STATUS   2:0     RO      0          state: 0 off, 1 waking, 2 active, 3 shedding, 4 isolated
+\                   7:4     RO      0          isolation cause, a fault code
+0x10    CURRENT     15:0    RO      0          latest period average, signed current units
+0x14    OC_COUNT    15:0    RO      0          overcurrent events, saturating
+0x18    TRIM        11:0    RO      0          share trim, signed 8.4 counts
+======  ==========  ======  ======  =========  ==================================================
+
+Per-phase registers are not shadowed and act at once.
