@@ -112,6 +112,8 @@ Each phase's current ADC runs free and strobes ``i_iadc_valid[p]`` with the code
 cycle ``t`` was taken at cycle ``t - L`` where ``L`` is the conversion latency in ``IADC_CFG``.
 The code is unsigned and reads the zero-current point at the phase's programmed zero offset.
 
+A timeout setting of 0 (``IADC_CFG`` or ``VADC_TIMEOUT``) turns that timeout check off.
+
 Power stages
 ~~~~~~~~~~~~
 
@@ -396,8 +398,13 @@ period average is
 ``i = ((valley + peak - 2 * ZERO) * GAIN + 4096) >>> 13``
 
 in current units, unless a capture is clipped, in which case the average keeps its previous
-value and the period is marked clipped. The rail current is the sum of the latest averages of
-the rail's active phases, taken at each boundary.
+value and the period is marked clipped. A phase's average restarts from zero when it starts
+driving again after being off or isolated. The rail current is the sum of the latest averages of
+the rail's active and shedding phases, taken at each boundary, because a shedding phase still
+carries current until its last period ends.
+
+A capture is strictly before or after its edge: a sample taken in the cycle of the edge itself
+counts as neither valley nor peak.
 
 Balance law
 ~~~~~~~~~~~

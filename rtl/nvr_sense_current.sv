@@ -1,0 +1,273 @@
+// Neckar-VR current sense: per-phase captures, shared trim multiplier and rail sums
+//
+// Each phase's captures end a period by leaving valley plus peak, less twice the zero offset, in
+// its own request slot. One trim multiplier serves all phases on a fixed 16-cycle round, phase p
+// owning round cycle p whether or not it has a request, so no phase or rail ever waits for
+// another. The result is written back as the phase's latest average three cycles after its slot,
+// and each rail sums the averages of its active and shedding phases at its own boundary.
+module nvr_sense_current
+  import nvr_pkg::*;
+#(
+    parameter int NUM_RAILS  = 2,
+    parameter int NUM_PHASES = 12
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings and state
+    input logic         [    NUM_PHASES-1:0][ICODE_W-1:0] i_zero,
+    input logic         [    NUM_PHASES-1:0][IGAIN_W-1:0] i_gain,
+    input logic         [    IADC_LAT_W-1:0]              i_latency,
+    input logic         [IADC_TIMEOUT_W-1:0]              i_timeout,
+    input logic         [    NUM_PHASES-1:0]              i_phase_rail,
+    input phase_state_e [    NUM_PHASES-1:0]              i_phase_state,
+    input logic         [     NUM_RAILS-1:0]              i_boundary,
+
+    // Modulator events
+    input logic [NUM_PHASES-1:0] i_phase_start,
+    input logic [NUM_PHASES-1:0] i_phase_skipped,
+    input logic [NUM_PHASES-1:0] i_phase_rise,
+    input logic [NUM_PHASES-1:0] i_phase_fall,
+
+    // Current ADCs
+    input logic [NUM_PHASES-1:0]              i_iadc_valid,
+    input logic [NUM_PHASES-1:0][ICODE_W-1:0] i_iadc_data,
+
+    // Period averages and captures
+    output logic        [NUM_PHASES-1:0]               o_phase_avg_valid,
+    output logic        [NUM_PHASES-1:0]               o_phase_clipped,
+    output logic signed [NUM_PHASES-1:0][   CUR_W-1:0] o_phase_avg,
+    output logic        [NUM_PHASES-1:0]               o_capture_valid,
+    output logic        [NUM_PHASES-1:0][ ICODE_W-1:0] o_capture_valley,
+    output logic        [NUM_PHASES-1:0][ ICODE_W-1:0] o_capture_peak,
+    output logic        [NUM_PHASES-1:0][TIMING_W-1:0] o_capture_width,
+    output logic        [NUM_PHASES-1:0]               o_iadc_timeout,
+
+    // Rail current
+    output logic        [NUM_RAILS-1:0]                 o_rail_current_valid,
+    output logic signed [NUM_RAILS-1:0][RAIL_CUR_W-1:0] o_rail_current
+);
+
+  localparam int ROUND_LEN = 1 << PHASE_IDX_W;
+  localparam int DIFF_W = ICODE_W + 2;
+  localparam int GAIN_HALF_W = IGAIN_W / 2;
+  localparam int PART_W = DIFF_W + GAIN_HALF_W + 1;
+  localparam int PROD_W = DIFF_W + IGAIN_W + 1;
+  // Valley plus peak is twice the average, hence one more shift than the gain fraction
+  localparam int AVG_SHIFT = IGAIN_FRAC + 1;
+  localparam logic signed [PART_W-1:0] ROUND_HALF = PART_W'(1) <<< (AVG_SHIFT - 1);
+
+  // Captures
+  logic        [ NUM_PHASES-1:0]              capture_clipped;
+  logic        [ NUM_PHASES-1:0]              driven;
+  logic        [ NUM_PHASES-1:0]              driven_r;
+
+  // Request slots
+  logic        [ NUM_PHASES-1:0]              request_r;
+  logic        [ NUM_PHASES-1:0][ DIFF_W-1:0] request_diff_r;
+  logic        [ NUM_PHASES-1:0]              request_clipped_r;
+  logic        [ NUM_PHASES-1:0][IGAIN_W-1:0] request_gain_r;
+  logic        [ NUM_PHASES-1:0]              issue;
+
+  // Round view of the slots, idle round cycles read zero
+  logic        [  ROUND_LEN-1:0]              slot_request;
+  logic        [  ROUND_LEN-1:0][ DIFF_W-1:0] slot_diff;
+  logic        [  ROUND_LEN-1:0]              slot_clipped;
+  logic        [  ROUND_LEN-1:0][IGAIN_W-1:0] slot_gain;
+  logic        [PHASE_IDX_W-1:0]              round_r;
+
+  // Trim multiplier
+  logic                                       operand_valid_r;
+  logic        [PHASE_IDX_W-1:0]              operand_phase_r;
+  logic                                       operand_clipped_r;
+  logic signed [     DIFF_W-1:0]              operand_diff_r;
+  logic        [    IGAIN_W-1:0]              operand_gain_r;
+  logic                                       part_valid_r;
+  logic        [PHASE_IDX_W-1:0]              part_phase_r;
+  logic                                       part_clipped_r;
+  logic signed [     PART_W-1:0]              part_low_r;
+  logic signed [     PART_W-1:0]              part_high_r;
+  logic signed [     PART_W-1:0]              part_low_nxt;
+  logic signed [     PART_W-1:0]              part_high_nxt;
+  logic signed [     PROD_W-1:0]              product;
+  logic        [      CUR_W-1:0]              average;
+
+  // Averages
+  logic        [ NUM_PHASES-1:0]              writeback;
+  logic        [ NUM_PHASES-1:0]              avg_valid_r;
+  logic        [ NUM_PHASES-1:0]              avg_clipped_r;
+  logic        [ NUM_PHASES-1:0][  CUR_W-1:0] avg_r;
+
+  // Per-phase captures
+  for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_capture
+    nvr_sense_capture u_capture (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_latency        (i_latency),
+        .i_timeout        (i_timeout),
+        .i_phase_state    (i_phase_state[phase]),
+        .i_phase_start    (i_phase_start[phase]),
+        .i_phase_skipped  (i_phase_skipped[phase]),
+        .i_phase_rise     (i_phase_rise[phase]),
+        .i_phase_fall     (i_phase_fall[phase]),
+        .i_iadc_valid     (i_iadc_valid[phase]),
+        .i_iadc_data      (i_iadc_data[phase]),
+        .o_capture_valid  (o_capture_valid[phase]),
+        .o_capture_valley (o_capture_valley[phase]),
+        .o_capture_peak   (o_capture_peak[phase]),
+        .o_capture_width  (o_capture_width[phase]),
+        .o_capture_clipped(capture_clipped[phase]),
+        .o_iadc_timeout   (o_iadc_timeout[phase])
+    );
+
+    assign driven[phase] = (i_phase_state[phase] == PHASE_WAKE) ||
+        (i_phase_state[phase] == PHASE_ACTIVE) || (i_phase_state[phase] == PHASE_SHED);
+    assign issue[phase] = (round_r == PHASE_IDX_W'(phase));
+    assign writeback[phase] = part_valid_r && (part_phase_r == PHASE_IDX_W'(phase));
+  end
+
+  // Request slots, trim settings taken as the period ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_r         <= '0;
+      request_diff_r    <= '0;
+      request_clipped_r <= '0;
+      request_gain_r    <= '0;
+    end else begin
+      for (int phase = 0; phase < NUM_PHASES; phase++) begin
+        if (o_capture_valid[phase]) begin
+          request_r[phase] <= 1'b1;
+          request_diff_r[phase] <= DIFF_W'(o_capture_valley[phase]) +
+              DIFF_W'(o_capture_peak[phase]) - {1'b0, i_zero[phase], 1'b0};
+          request_clipped_r[phase] <= capture_clipped[phase];
+          request_gain_r[phase] <= i_gain[phase];
+        end else if (issue[phase]) begin
+          request_r[phase] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < ROUND_LEN; slot++) begin : g_slot
+    if (slot < NUM_PHASES) begin : g_owned
+      assign slot_request[slot] = request_r[slot];
+      assign slot_diff[slot]    = request_diff_r[slot];
+      assign slot_clipped[slot] = request_clipped_r[slot];
+      assign slot_gain[slot]    = request_gain_r[slot];
+    end else begin : g_idle
+      assign slot_request[slot] = 1'b0;
+      assign slot_diff[slot]    = '0;
+      assign slot_clipped[slot] = 1'b0;
+      assign slot_gain[slot]    = '0;
+    end
+  end
+
+  // Gain partial products, then sum and round
+  assign part_low_nxt = PART_W'(operand_diff_r) * $signed(
+      {1'b0, operand_gain_r[GAIN_HALF_W-1:0]}
+  ) + ROUND_HALF;
+  assign part_high_nxt = PART_W'(operand_diff_r) * $signed(
+      {1'b0, operand_gain_r[IGAIN_W-1:GAIN_HALF_W]}
+  );
+  assign product = (PROD_W'(part_high_r) <<< GAIN_HALF_W) + PROD_W'(part_low_r);
+
+  // No saturation needed, the widest result is 2046 * 65535 / 8192
+  assign average = CUR_W'(product >>> AVG_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      round_r           <= '0;
+      operand_valid_r   <= 1'b0;
+      operand_phase_r   <= '0;
+      operand_clipped_r <= 1'b0;
+      operand_diff_r    <= '0;
+      operand_gain_r    <= '0;
+      part_valid_r      <= 1'b0;
+      part_phase_r      <= '0;
+      part_clipped_r    <= 1'b0;
+      part_low_r        <= '0;
+      part_high_r       <= '0;
+    end else begin
+      round_r           <= round_r + PHASE_IDX_W'(1);
+      operand_valid_r   <= slot_request[round_r];
+      operand_phase_r   <= round_r;
+      operand_clipped_r <= slot_clipped[round_r];
+      operand_diff_r    <= $signed(slot_diff[round_r]);
+      operand_gain_r    <= slot_gain[round_r];
+      part_valid_r      <= operand_valid_r;
+      part_phase_r      <= operand_phase_r;
+      part_clipped_r    <= operand_clipped_r;
+      part_low_r        <= part_low_nxt;
+      part_high_r       <= part_high_nxt;
+    end
+  end
+
+  // Averages, cleared when a phase starts driving
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      driven_r      <= '0;
+      avg_valid_r   <= '0;
+      avg_clipped_r <= '0;
+      avg_r         <= '0;
+    end else begin
+      driven_r      <= driven;
+      avg_valid_r   <= writeback;
+      avg_clipped_r <= writeback & {NUM_PHASES{part_clipped_r}};
+      for (int phase = 0; phase < NUM_PHASES; phase++) begin
+        if (writeback[phase]) begin
+          if (!part_clipped_r) begin
+            avg_r[phase] <= average;
+          end
+        end else if (driven[phase] && !driven_r[phase]) begin
+          avg_r[phase] <= '0;
+        end
+      end
+    end
+  end
+
+  assign o_phase_avg_valid = avg_valid_r;
+  assign o_phase_clipped = avg_clipped_r;
+  assign o_phase_avg = avg_r;
+
+  // Rail sums over active and shedding phases
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
+    logic [NUM_PHASES-1:0] summed;
+
+    for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_include
+      // Skip the first driven cycle, where the old average is not cleared yet
+      assign summed[phase] = (i_phase_rail[phase] == RAIL_IDX_W'(rail)) && driven_r[phase] &&
+          ((i_phase_state[phase] == PHASE_ACTIVE) || (i_phase_state[phase] == PHASE_SHED));
+    end
+
+    nvr_sense_rail_sum #(
+        .NUM_PHASES(NUM_PHASES)
+    ) u_rail_sum (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_boundary          (i_boundary[rail]),
+        .i_include           (summed),
+        .i_phase_avg         (avg_r),
+        .o_rail_current_valid(o_rail_current_valid[rail]),
+        .o_rail_current      (o_rail_current[rail])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // The multiplier slot belongs to the round owner
+  a_slot_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      operand_valid_r |-> operand_phase_r == round_r - PHASE_IDX_W'(1));
+
+  for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_check
+    // One average per period, a period never overwrites an unserved one
+    a_one_average :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_capture_valid[phase] |-> !request_r[phase] || issue[phase]);
+    a_average_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_avg_valid[phase] |-> $past(
+        issue[phase] && request_r[phase], 3
+    ));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,258 @@
+// Neckar-VR voltage sense of one rail: sample grid, trim and ADC timeout
+//
+// We request a conversion at each of the S grid points of the master counter, stepping a
+// next-event register by the sample step instead of multiplying. Every strobe of a rail that is
+// not off goes through offset subtract and a two-stage gain multiply and comes out trimmed exactly
+// four cycles later. A request that stays unanswered past the programmed count raises
+// one timeout pulse while the rail is in soft start or run.
+module nvr_sense_volt
+  import nvr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings and state
+    input logic signed [     VOFFSET_W-1:0] i_voffset,
+    input logic        [       VGAIN_W-1:0] i_vgain,
+    input logic        [VADC_TIMEOUT_W-1:0] i_timeout,
+    input rail_state_e                      i_rail_state,
+
+    // Timebase
+    input logic [PERIOD_W-1:0] i_master_count,
+    input logic [PERIOD_W-1:0] i_sample_step,
+    input logic [ COUNT_W-1:0] i_assigned_count,
+
+    // Voltage ADC
+    output logic               o_vadc_start,
+    input  logic               i_vadc_valid,
+    input  logic [VCODE_W-1:0] i_vadc_data,
+
+    // Trimmed sample and timeout
+    output logic               o_vsample_valid,
+    output logic [VCODE_W-1:0] o_vsample,
+    output logic               o_vadc_timeout
+);
+
+  // Raw code less a signed offset needs two more bits
+  localparam int DIFF_W = VCODE_W + 2;
+  localparam int GAIN_HALF_W = VGAIN_W / 2;
+  localparam int PART_W = DIFF_W + GAIN_HALF_W + 1;
+  localparam int PROD_W = DIFF_W + VGAIN_W + 1;
+  localparam int SCALED_W = PROD_W - VGAIN_FRAC;
+  localparam logic signed [PART_W-1:0] ROUND_HALF = PART_W'(1) <<< (VGAIN_FRAC - 1);
+  localparam logic signed [SCALED_W-1:0] SCALED_MAX = SCALED_W'(VCODE_MAX);
+  localparam logic [VADC_TIMEOUT_W-1:0] AGE_MAX = '1;
+
+  logic                             rail_on;
+  logic                             checking;
+  logic                             accept;
+
+  // Sample grid
+  logic        [       COUNT_W-1:0] event_index_r;
+  logic        [       COUNT_W-1:0] event_index_nxt;
+  logic        [      PERIOD_W-1:0] last_event_r;
+  logic        [      PERIOD_W-1:0] last_event_nxt;
+  logic        [      PERIOD_W-1:0] next_event;
+  logic                             first_event;
+  logic                             later_event;
+  logic                             start_r;
+
+  // Trim pipeline
+  logic                             capture_valid_r;
+  logic        [       VCODE_W-1:0] capture_code_r;
+  logic signed [     VOFFSET_W-1:0] capture_offset_r;
+  logic        [       VGAIN_W-1:0] capture_gain_r;
+  logic                             diff_valid_r;
+  logic signed [        DIFF_W-1:0] diff_r;
+  logic        [       VGAIN_W-1:0] diff_gain_r;
+  logic signed [        DIFF_W-1:0] diff_nxt;
+  logic                             part_valid_r;
+  logic signed [        PART_W-1:0] part_low_r;
+  logic signed [        PART_W-1:0] part_high_r;
+  logic signed [        PART_W-1:0] part_low_nxt;
+  logic signed [        PART_W-1:0] part_high_nxt;
+  logic signed [        PROD_W-1:0] product;
+  logic signed [      SCALED_W-1:0] scaled;
+  logic        [       VCODE_W-1:0] clamped;
+  logic                             vsample_valid_r;
+  logic        [       VCODE_W-1:0] vsample_r;
+
+  // Request timeout
+  logic                             pending_r;
+  logic                             pending_nxt;
+  logic        [VADC_TIMEOUT_W-1:0] age_r;
+  logic        [VADC_TIMEOUT_W-1:0] age_nxt;
+  logic                             fired_r;
+  logic                             fired_nxt;
+  logic                             expired;
+  logic                             timeout_r;
+
+  assign rail_on = (i_rail_state != RAIL_OFF);
+  assign checking = (i_rail_state == RAIL_SOFT_START) || (i_rail_state == RAIL_RUN);
+  assign accept = i_vadc_valid && rail_on;
+
+  // Sample grid
+  assign next_event = last_event_r + i_sample_step;
+  assign first_event = rail_on && (i_master_count == '0) && (i_assigned_count != '0);
+  assign later_event = rail_on && (event_index_r != '0) && (event_index_r < i_assigned_count) &&
+      (i_master_count == next_event);
+
+  always_comb begin
+    event_index_nxt = event_index_r;
+    last_event_nxt  = last_event_r;
+    if (!rail_on) begin
+      event_index_nxt = '0;
+      last_event_nxt  = '0;
+    end else if (i_master_count == '0) begin
+      event_index_nxt = COUNT_W'(first_event);
+      last_event_nxt  = '0;
+    end else if (later_event) begin
+      event_index_nxt = event_index_r + COUNT_W'(1);
+      last_event_nxt  = i_master_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_index_r <= '0;
+      last_event_r  <= '0;
+      start_r       <= 1'b0;
+    end else begin
+      event_index_r <= event_index_nxt;
+      last_event_r  <= last_event_nxt;
+      start_r       <= first_event || later_event;
+    end
+  end
+
+  assign o_vadc_start = start_r;
+
+  // Offset subtract and gain partial products
+  assign diff_nxt = $signed({2'b00, capture_code_r}) - DIFF_W'(capture_offset_r);
+  assign part_low_nxt = PART_W'(diff_r) * $signed(
+      {1'b0, diff_gain_r[GAIN_HALF_W-1:0]}
+  ) + ROUND_HALF;
+  assign part_high_nxt = PART_W'(diff_r) * $signed({1'b0, diff_gain_r[VGAIN_W-1:GAIN_HALF_W]});
+
+  // Sum, round and clamp
+  assign product = (PROD_W'(part_high_r) <<< GAIN_HALF_W) + PROD_W'(part_low_r);
+  assign scaled = SCALED_W'(product >>> VGAIN_FRAC);
+
+  always_comb begin
+    if (scaled < 0) begin
+      clamped = '0;
+    end else if (scaled > SCALED_MAX) begin
+      clamped = VCODE_W'(VCODE_MAX);
+    end else begin
+      clamped = scaled[VCODE_W-1:0];
+    end
+  end
+
+  // Trim settings travel with the code to keep one sample from mixing two commits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_valid_r  <= 1'b0;
+      capture_code_r   <= '0;
+      capture_offset_r <= '0;
+      capture_gain_r   <= '0;
+      diff_valid_r     <= 1'b0;
+      diff_r           <= '0;
+      diff_gain_r      <= '0;
+      part_valid_r     <= 1'b0;
+      part_low_r       <= '0;
+      part_high_r      <= '0;
+      vsample_valid_r  <= 1'b0;
+      vsample_r        <= '0;
+    end else begin
+      capture_valid_r <= accept;
+      if (accept) begin
+        capture_code_r   <= i_vadc_data;
+        capture_offset_r <= i_voffset;
+        capture_gain_r   <= i_vgain;
+      end
+
+      diff_valid_r <= capture_valid_r;
+      if (capture_valid_r) begin
+        diff_r      <= diff_nxt;
+        diff_gain_r <= capture_gain_r;
+      end
+
+      part_valid_r <= diff_valid_r;
+      if (diff_valid_r) begin
+        part_low_r  <= part_low_nxt;
+        part_high_r <= part_high_nxt;
+      end
+
+      vsample_valid_r <= part_valid_r;
+      if (part_valid_r) begin
+        vsample_r <= clamped;
+      end
+    end
+  end
+
+  assign o_vsample_valid = vsample_valid_r;
+  assign o_vsample = vsample_r;
+
+  // Request timeout, a count of zero turns the check off
+  assign expired = pending_r && !accept && !fired_r && checking &&
+      (i_timeout != '0) && (age_r >= i_timeout);
+
+  always_comb begin
+    pending_nxt = pending_r;
+    age_nxt     = age_r;
+    fired_nxt   = fired_r;
+    if (!rail_on) begin
+      pending_nxt = 1'b0;
+      age_nxt     = '0;
+      fired_nxt   = 1'b0;
+    end else if (accept) begin
+      // A request in the strobe cycle cannot be answered by that strobe
+      pending_nxt = start_r;
+      age_nxt     = VADC_TIMEOUT_W'(start_r);
+      fired_nxt   = 1'b0;
+    end else if (pending_r) begin
+      age_nxt   = (age_r == AGE_MAX) ? age_r : age_r + VADC_TIMEOUT_W'(1);
+      fired_nxt = fired_r || expired;
+    end else if (start_r) begin
+      pending_nxt = 1'b1;
+      age_nxt     = VADC_TIMEOUT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      age_r     <= '0;
+      fired_r   <= 1'b0;
+      timeout_r <= 1'b0;
+    end else begin
+      pending_r <= pending_nxt;
+      age_r     <= age_nxt;
+      fired_r   <= fired_nxt;
+      timeout_r <= expired;
+    end
+  end
+
+  assign o_vadc_timeout = timeout_r;
+
+`ifndef SYNTHESIS
+  // Trimmed sample exactly four cycles after its strobe
+  a_vsample_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##4 o_vsample_valid);
+  a_vsample_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vsample_valid |-> $past(accept, 4));
+
+  // One request per sample event, at most S per period
+  a_request_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_start |=> !o_vadc_start);
+  a_request_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rail_on |-> event_index_r <= i_assigned_count);
+  a_request_rail_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_start |-> $past(rail_on));
+
+  // One timeout pulse per unanswered request
+  a_timeout_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_timeout |-> fired_r);
+`endif
+
+endmodule
