@@ -269,6 +269,7 @@ With ``h = L >> 1``, the high side turns on when ``c`` reaches ``h - ceil(w / 2)
 reaches ``h + floor(w / 2)``, so a pulse is exactly ``w`` counts long. A new duty that arrives
 during a period recomputes ``w`` (with the same ``k``) and moves whichever edges are still ahead.
 Each edge happens at most once per period, so a period has at most one pulse.
+Overcurrent cuts at most one pulse per period and counts at most one event per period.
 
 Dead time and timing limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -441,8 +442,9 @@ current ADC timeout        no strobe for ``IADC_TIMEOUT`` cycles while the     i
 Dead-phase detection uses each period's valley and peak captures of a phase that was high for at
 least ``DEAD_MIN_ON`` cycles in that period. If neither capture is clipped (code 0 or 1023), the
 period is dead when ``peak - valley < DEAD_RIPPLE``. If both captures are clipped at the same end,
-the period is dead unless the latest captures of every active phase of the rail are also
-clipped. Otherwise the period decides nothing. One dead period isolates the phase.
+the decision waits for the next capture of every other active phase of the rail. The period is
+dead if any of those is unclipped, and decides nothing if all are clipped, so a load release
+that clips every phase isolates none. The decision comes within one period. Otherwise the period decides nothing. One dead period isolates the phase.
 
 Phase isolation
 ~~~~~~~~~~~~~~~
@@ -469,10 +471,13 @@ no phase left       see `Phase management`_                                     
 Rail faults are detected only in soft start and run. In the crowbar the rail's phases that have
 their enable high are held low until a sample at or below ``OV_RELEASE`` arrives, and then they
 go off. A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles and
-restarts with a soft start, or latches off when ``LATCH_MODE`` is set. A hiccup restart that
+restarts with a soft start, or latches off when ``LATCH_MODE`` is set. Restarts count as
+consecutive until the rail has run in normal protection for ``HICCUP_TIME * 1024`` cycles, or
+until a fault clear or the rail turning off. A hiccup restart that
 would exceed a nonzero ``RETRY_LIMIT`` of consecutive restarts, or would find no healthy
 assigned phase, latches instead and logs a retry-limit record. Writing ``CTRL.FAULT_CLEAR``
-leaves the latched state.
+leaves the latched state. A retry-limit latch also raises the rail fault interrupt, so software
+learns that the rail has given up.
 
 The effective window starts as the active OV and UV codes. At each commit it widens to include
 the new window (the higher OV and the lower UV of the effective and new codes). It narrows to the
@@ -488,7 +493,10 @@ event. Pending bits drain into a 16-entry FIFO one record per cycle, rail source
 sources, rail 0 before rail 1, phase 0 first, and lower fault code first within a rail or phase.
 A full log keeps its oldest records and the rest stay pending. An event whose own pending bit is
 still set sets the sticky ``OVERFLOW`` bit and gets no record. A phase fault event is raised only
-for a phase that is not yet isolated.
+for a phase that is not yet isolated. A stage fault isolates a phase in any state, an unused one
+included. When several faults of one phase arrive together, its cause is the lowest code and all
+are logged. A record reaches the head 3 cycles after its event at the earliest, then one record
+follows per cycle.
 
 A record is ``{valid, code[3:0], rail, phase[3:0], stamp[15:0]}`` at bits 31, 27:24, 20, 19:16
 and 15:0. The stamp is bits 25:10 of a free-running cycle counter at the time the record is

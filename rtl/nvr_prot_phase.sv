@@ -1,0 +1,230 @@
+// Neckar-VR phase protection: overcurrent cut, dead phase and isolation
+//
+// Each phase compares its raw current samples with its limit while the high side is on past
+// blanking, or while the rise of the present period is still ahead, and asks the modulator to cut
+// that period once. Stage faults, current ADC timeouts and dead periods isolate the phase in the
+// cycle after detection. Isolation is sticky until a software clear arrives with no cause present.
+module nvr_prot_phase
+  import nvr_pkg::*;
+#(
+    parameter int NUM_PHASES = 12,
+    parameter int PHASE_SOURCES = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings
+    input logic [ ICODE_W-1:0] i_oc_limit,
+    input logic [ ICODE_W-1:0] i_dead_ripple,
+    input logic [TIMING_W-1:0] i_dead_min_on,
+
+    // Phase status
+    input phase_state_e i_phase_state,
+    input logic         i_phase_high,
+    input logic         i_phase_blank,
+    input logic         i_phase_start,
+
+    // Fault inputs
+    input logic                  i_stage_fault,
+    input logic                  i_iadc_valid,
+    input logic [   ICODE_W-1:0] i_iadc_data,
+    input logic                  i_iadc_timeout,
+    input logic                  i_capture_valid,
+    input logic [   ICODE_W-1:0] i_capture_valley,
+    input logic [   ICODE_W-1:0] i_capture_peak,
+    input logic [  TIMING_W-1:0] i_capture_width,
+    input logic [NUM_PHASES-1:0] i_peer_active,
+    input logic [NUM_PHASES-1:0] i_peer_capture,
+    input logic [NUM_PHASES-1:0] i_peer_unclipped,
+
+    // Software clear
+    input logic i_iso_clear,
+
+    // Results
+    output logic                            o_isolated,
+    output fault_code_e                     o_iso_cause,
+    output logic                            o_oc_cut,
+    output logic        [   OC_COUNT_W-1:0] o_oc_count,
+    output logic                            o_unclipped,
+    output logic                            o_iso_new,
+    output logic        [PHASE_SOURCES-1:0] o_log_event
+);
+
+  localparam int SRC_STAGE = 0;
+  localparam int SRC_DEAD = 1;
+  localparam int SRC_IADC_TIMEOUT = 2;
+  localparam logic [OC_COUNT_W-1:0] OC_COUNT_MAX = '1;
+
+  logic                         driving;
+  logic                         await_rise_r;
+  logic                         await_rise_nxt;
+  logic                         cut_r;
+  logic                         cut_nxt;
+  logic                         over_limit;
+  logic                         before_rise;
+  logic                         past_blank;
+  logic                         oc_hit;
+  logic                         oc_cut_r;
+  logic        [OC_COUNT_W-1:0] oc_count_r;
+  logic        [OC_COUNT_W-1:0] oc_count_nxt;
+
+  logic                         valley_clipped;
+  logic                         peak_clipped;
+  logic                         both_low;
+  logic                         both_high;
+  logic        [     ICODE_W:0] ripple;
+  logic                         ripple_small;
+  logic                         dead_check;
+  logic                         dead_hit;
+  logic                         suspect;
+  logic                         peer_alive;
+  logic                         ripple_dead;
+  logic        [NUM_PHASES-1:0] wait_r;
+  logic        [NUM_PHASES-1:0] wait_nxt;
+
+  logic                         iadc_fault;
+  logic                         isolate_now;
+  logic                         cause_present;
+  logic                         legal_clear;
+  logic                         isolated_r;
+  logic                         isolated_nxt;
+  fault_code_e                  cause_r;
+  fault_code_e                  cause_nxt;
+
+  assign driving = (i_phase_state == PHASE_WAKE) || (i_phase_state == PHASE_ACTIVE) ||
+      (i_phase_state == PHASE_SHED);
+
+  // Overcurrent
+  assign over_limit = i_iadc_valid && (i_iadc_data > i_oc_limit);
+  assign before_rise = (i_phase_start || await_rise_r) && !i_phase_high;
+  assign past_blank = i_phase_high && !i_phase_blank;
+  assign oc_hit = driving && over_limit && (past_blank || before_rise) && (i_phase_start || !cut_r);
+
+  assign await_rise_nxt = driving && !i_phase_high && (i_phase_start || await_rise_r);
+  assign cut_nxt = driving && (oc_hit || (cut_r && !i_phase_start));
+  assign oc_count_nxt = (oc_hit && (oc_count_r != OC_COUNT_MAX)) ? oc_count_r + 1'b1 : oc_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      await_rise_r <= 1'b0;
+      cut_r        <= 1'b0;
+      oc_cut_r     <= 1'b0;
+      oc_count_r   <= '0;
+    end else begin
+      await_rise_r <= await_rise_nxt;
+      cut_r        <= cut_nxt;
+      oc_cut_r     <= oc_hit;
+      oc_count_r   <= oc_count_nxt;
+    end
+  end
+
+  // Dead phase
+  assign valley_clipped = (i_capture_valley == '0) || (i_capture_valley == ICODE_W'(ICODE_MAX));
+  assign peak_clipped = (i_capture_peak == '0) || (i_capture_peak == ICODE_W'(ICODE_MAX));
+  assign both_low = (i_capture_valley == '0) && (i_capture_peak == '0);
+  assign both_high = (i_capture_valley == ICODE_W'(ICODE_MAX)) &&
+      (i_capture_peak == ICODE_W'(ICODE_MAX));
+
+  // A peak below the valley wraps negative and counts as no ripple.
+  assign ripple = {1'b0, i_capture_peak} - {1'b0, i_capture_valley};
+  assign ripple_small = ripple[ICODE_W] || (ripple[ICODE_W-1:0] < i_dead_ripple);
+
+  assign dead_check = i_capture_valid && (i_dead_ripple != '0) &&
+      (i_capture_width >= i_dead_min_on);
+  assign ripple_dead = dead_check && !valley_clipped && !peak_clipped && ripple_small;
+  assign suspect = dead_check && (both_low || both_high);
+
+  // A phase with both captures clipped at one end is dead only if a peer of the rail shows an
+  // unclipped capture after it. We wait for each active peer's next capture instead of using its
+  // last one, because at a load release the peers whose captures come later clip as well.
+  assign peer_alive = driving && ((wait_r & i_peer_capture & i_peer_unclipped) != '0);
+  assign dead_hit = ripple_dead || peer_alive;
+
+  always_comb begin
+    wait_nxt = wait_r & i_peer_active & ~i_peer_capture;
+    if (!driving || isolated_r || peer_alive) begin
+      wait_nxt = '0;
+    end else if (suspect && (wait_r == '0)) begin
+      wait_nxt = i_peer_active;
+    end else if (i_capture_valid && !suspect) begin
+      wait_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      wait_r <= wait_nxt;
+    end
+  end
+
+  // Isolation
+  assign iadc_fault = i_iadc_timeout && driving;
+  assign isolate_now = i_stage_fault || dead_hit || iadc_fault;
+  assign cause_present = i_stage_fault || i_iadc_timeout;
+  assign legal_clear = i_iso_clear && !cause_present && !isolate_now;
+  assign isolated_nxt = isolate_now || (isolated_r && !legal_clear);
+
+  always_comb begin
+    cause_nxt = cause_r;
+    if (!isolated_r) begin
+      if (i_stage_fault) begin
+        cause_nxt = FAULT_STAGE;
+      end else if (dead_hit) begin
+        cause_nxt = FAULT_DEAD;
+      end else if (iadc_fault) begin
+        cause_nxt = FAULT_IADC_TIMEOUT;
+      end else begin
+        cause_nxt = FAULT_NONE;
+      end
+    end else if (legal_clear) begin
+      cause_nxt = FAULT_NONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      isolated_r <= 1'b0;
+      cause_r    <= FAULT_NONE;
+    end else begin
+      isolated_r <= isolated_nxt;
+      cause_r    <= cause_nxt;
+    end
+  end
+
+  // Log events of a phase not yet isolated
+  always_comb begin
+    o_log_event = '0;
+    o_log_event[SRC_STAGE] = i_stage_fault && !isolated_r;
+    o_log_event[SRC_DEAD] = dead_hit && !isolated_r;
+    o_log_event[SRC_IADC_TIMEOUT] = iadc_fault && !isolated_r;
+  end
+
+  assign o_isolated = isolated_r;
+  assign o_iso_cause = cause_r;
+  assign o_oc_cut = oc_cut_r;
+  assign o_oc_count = oc_count_r;
+  assign o_unclipped = !valley_clipped && !peak_clipped;
+  assign o_iso_new = isolate_now && !isolated_r;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // Isolation is sticky unless a legal clear
+  assert property (@(posedge i_clk)
+    $past(i_rst_n) && $fell(isolated_r) |-> $past(i_iso_clear && !cause_present));
+
+  // A new fault always wins over a clear
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) isolate_now |=> isolated_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) isolated_r |-> cause_r != FAULT_NONE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !isolated_r |-> cause_r == FAULT_NONE);
+
+  // At most one cut per period, and only for a driven phase
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) oc_hit |-> driving);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    oc_hit && !i_phase_start |=> !oc_hit || i_phase_start);
+  // verilog_format: on
+`endif
+
+endmodule
