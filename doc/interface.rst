@@ -223,6 +223,10 @@ The reference model must reproduce the following bit for bit. ``sat32`` saturate
 8. Duty: ``d[n] = min(max((y[n] >>> 14) + b[n], DMIN), DMAX)``, the traced value.
 9. On-time: ``t[n] = (d[n] * P) >> 12``, 15 bits.
 
+The limits ``DMIN`` and ``DMAX`` and the boost settings are latched with the sample together with
+``T`` and ``D``. An update still in flight when the rail leaves soft start or run, or protection
+leaves normal, is abandoned and produces no duty, and the on-time is 0 from the next cycle.
+
 The filter is ``u = b0 e[n] + b1 e[n-1] + b2 e[n-2] + b3 e[n-3] + a1 y[n-1] + a2 y[n-2] + a3 y[n-3]``.
 For SciPy this is ``b = [b0, b1, b2, b3]`` and ``a = [1, -a1, -a2, -a3]``.
 

@@ -1,0 +1,74 @@
+// Compensator operation codes, schedule and saturation helpers
+package nvr_comp_pkg;
+
+  import nvr_pkg::*;
+
+  // Products of one update, in issue order
+  typedef enum logic [2:0] {
+    OP_B0 = 3'd0,
+    OP_B1 = 3'd1,
+    OP_B2 = 3'd2,
+    OP_B3 = 3'd3,
+    OP_A2 = 3'd4,
+    OP_A3 = 3'd5,
+    OP_A1 = 3'd6
+  } mac_op_e;
+
+  // Schedule, in cycles counted from the b0 issue
+  localparam int STEP_W = 4;
+  localparam int MAC_LATENCY = 5;
+  localparam int LAST_ISSUE_STEP = 12;
+  localparam int DUTY_STEP = 10;
+  localparam int PARTIAL_STEP = 18;
+
+  // Bounds counted from the update start and from the sample hand-over
+  localparam int START_DUTY_BOUND = DUTY_STEP + 1;
+  localparam int START_PARTIAL_BOUND = PARTIAL_STEP + 1;
+  localparam int SAMPLE_DUTY_BOUND = 25;
+
+  // Boost beyond this magnitude always ends at a duty limit
+  localparam int BOOST_W = DUTY_W + 2;
+  localparam int BOOST_LIMIT = (1 << (DUTY_W + 1)) - 1;
+
+  // A sample with the settings that its duty is computed with
+  typedef struct packed {
+    logic signed [ERR_W-1:0]  error;
+    logic [DUTY_W-1:0]        duty_min;
+    logic [DUTY_W-1:0]        duty_max;
+    logic                     boost_enable;
+    logic [BOOST_THR_W-1:0]   boost_threshold;
+    logic [BOOST_SHIFT_W-1:0] boost_shift;
+  } comp_sample_t;
+
+  localparam int COEF_INDEX_W = $clog2(NUM_COEFS);
+
+  function automatic logic [COEF_INDEX_W-1:0] coef_index(input mac_op_e op);
+    case (op)
+      OP_B0:   coef_index = COEF_INDEX_W'(COEF_B0);
+      OP_B1:   coef_index = COEF_INDEX_W'(COEF_B1);
+      OP_B2:   coef_index = COEF_INDEX_W'(COEF_B2);
+      OP_B3:   coef_index = COEF_INDEX_W'(COEF_B3);
+      OP_A2:   coef_index = COEF_INDEX_W'(COEF_A2);
+      OP_A3:   coef_index = COEF_INDEX_W'(COEF_A3);
+      OP_A1:   coef_index = COEF_INDEX_W'(COEF_A1);
+      default: coef_index = COEF_INDEX_W'(COEF_B0);
+    endcase
+  endfunction
+
+  // Overflow shows as a difference between the two top bits
+  function automatic logic signed [ACC_W-1:0] sat_acc(input logic signed [ACC_W:0] value);
+    if (value[ACC_W] != value[ACC_W-1]) begin
+      sat_acc = {value[ACC_W], {(ACC_W - 1) {!value[ACC_W]}}};
+    end else begin
+      sat_acc = value[ACC_W-1:0];
+    end
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] sat_add(input logic signed [ACC_W-1:0] left,
+                                                      input logic signed [ACC_W-1:0] right);
+    logic signed [ACC_W:0] sum;
+    sum = $signed({left[ACC_W-1], left}) + $signed({right[ACC_W-1], right});
+    sat_add = sat_acc(sum);
+  endfunction
+
+endpackage

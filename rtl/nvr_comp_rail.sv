@@ -1,0 +1,633 @@
+// One rail of the compensator: sample hold, product sequence, accumulation, clamps and on-time
+//
+// An accepted sample starts an update as soon as the rail is free and otherwise waits in a
+// one-deep hold. The update issues b0 e[n] in the first own MAC slot and then the six terms of the
+// next partial sum, one per own slot. Products come back tagged and are added in issue order, b0
+// e[n] into the output and the rest into the next partial. The output goes through the history
+// clamp, boost and duty clamp and reaches the trace together with its on-time.
+module nvr_comp_rail
+  import nvr_pkg::*;
+  import nvr_comp_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_own_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the compensator's fields of the rail settings are read.
+    input  rail_cfg_t                    i_rail_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  coef_bank_t  [           1:0] i_coef,
+    input  rail_state_e                  i_rail_state,
+    input  prot_state_e                  i_prot_state,
+    input  logic        [   VCODE_W-1:0] i_target,
+    input  logic                         i_vsample_valid,
+    input  logic        [   VCODE_W-1:0] i_vsample,
+    input  logic                         i_rail_current_valid,
+    input  logic signed [RAIL_CUR_W-1:0] i_rail_current,
+    output logic                         o_issue_valid,
+    output mac_op_e                      o_issue_op,
+    output coef_t                        o_issue_coef,
+    output logic signed [     ACC_W-1:0] o_issue_operand,
+    output logic                         o_flush,
+    input  logic                         i_product_valid,
+    input  mac_op_e                      i_product_op,
+    input  logic signed [     ACC_W-1:0] i_product,
+    output logic                         o_duty_valid,
+    output logic        [    DUTY_W-1:0] o_duty,
+    output logic        [  ONTIME_W-1:0] o_ontime,
+    output logic        [           1:0] o_bank_in_use,
+    output logic                         o_active_bank,
+    output logic                         o_swap_done,
+    output logic        [ OVERRUN_W-1:0] o_overrun_count
+);
+
+  localparam int ERR_CALC_W = ERR_W + 2;
+  localparam int MAG_W = ERR_W + 1;
+  localparam int SHIFTED_W = MAG_W + (1 << BOOST_SHIFT_W) - 1;
+  localparam int DUTY_SUM_W = BOOST_W + 1;
+  localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
+  localparam logic signed [ERR_W-1:0] ERR_MIN = {1'b1, {(ERR_W - 1) {1'b0}}};
+
+  // Acceptance
+  logic accept;
+  logic accept_r;
+
+  assign accept  = ((i_rail_state == RAIL_SOFT_START) || (i_rail_state == RAIL_RUN))
+                && (i_prot_state == PROT_NORMAL);
+  assign o_flush = !accept;
+
+  // Droop
+  logic [VCODE_W-1:0] droop;
+
+  nvr_comp_droop u_droop (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (!accept),
+      .i_current_valid(i_rail_current_valid),
+      .i_current      (i_rail_current),
+      .i_load_line    (i_rail_cfg.droop),
+      .o_droop        (droop)
+  );
+
+  // Error, latched with the settings it will be computed with
+  logic signed  [ERR_CALC_W-1:0] error_calc;
+  logic                          error_fits;
+  comp_sample_t                  sample;
+
+  assign error_calc = ERR_CALC_W'(i_target) - ERR_CALC_W'(droop) - ERR_CALC_W'(i_vsample);
+
+  assign error_fits = (&error_calc[ERR_CALC_W-1:ERR_W-1]) || !(|error_calc[ERR_CALC_W-1:ERR_W-1]);
+
+  always_comb begin
+    sample.duty_min        = i_rail_cfg.duty_min;
+    sample.duty_max        = i_rail_cfg.duty_max;
+    sample.boost_enable    = i_rail_cfg.boost_enable;
+    sample.boost_threshold = i_rail_cfg.boost_threshold;
+    sample.boost_shift     = i_rail_cfg.boost_shift;
+    if (!error_fits) begin
+      sample.error = error_calc[ERR_CALC_W-1] ? ERR_MIN : ERR_MAX;
+    end else begin
+      sample.error = error_calc[ERR_W-1:0];
+    end
+  end
+
+  // Hold and update start
+  logic                      sample_in;
+  logic                      active_r;
+  logic         [STEP_W-1:0] step_r;
+  logic                      hold_valid_r;
+  comp_sample_t              hold_r;
+  logic                      start;
+  comp_sample_t              start_sample;
+  logic                      overrun;
+  logic                      active_nxt;
+  logic         [STEP_W-1:0] step_nxt;
+  logic                      hold_valid_nxt;
+  comp_sample_t              hold_nxt;
+
+  assign sample_in    = i_vsample_valid && accept;
+  assign start        = accept && !active_r && (hold_valid_r || sample_in);
+  assign start_sample = hold_valid_r ? hold_r : sample;
+  assign overrun      = sample_in && hold_valid_r && active_r;
+
+  always_comb begin
+    hold_valid_nxt = hold_valid_r;
+    hold_nxt       = hold_r;
+    if (!accept) begin
+      hold_valid_nxt = 1'b0;
+      hold_nxt       = '0;
+    end else if (sample_in && (hold_valid_r || active_r)) begin
+      hold_valid_nxt = 1'b1;
+      hold_nxt       = sample;
+    end else if (start) begin
+      hold_valid_nxt = 1'b0;
+    end
+  end
+
+  // Issue sequence, one product every other cycle from the b0 issue
+  always_comb begin
+    active_nxt = active_r;
+    step_nxt   = step_r;
+    if (!accept) begin
+      active_nxt = 1'b0;
+      step_nxt   = '0;
+    end else if (start) begin
+      active_nxt = 1'b1;
+      step_nxt   = i_own_slot ? STEP_W'(1) : '0;
+    end else if (active_r) begin
+      if (step_r == STEP_W'(LAST_ISSUE_STEP)) begin
+        active_nxt = 1'b0;
+        step_nxt   = '0;
+      end else begin
+        step_nxt = step_r + STEP_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_r     <= 1'b0;
+      active_r     <= 1'b0;
+      step_r       <= '0;
+      hold_valid_r <= 1'b0;
+      hold_r       <= '0;
+    end else begin
+      accept_r     <= accept;
+      active_r     <= active_nxt;
+      step_r       <= step_nxt;
+      hold_valid_r <= hold_valid_nxt;
+      hold_r       <= hold_nxt;
+    end
+  end
+
+  // Banks, the pending partial's bank follows the active bank until soft start begins
+  logic         pend_bank_r;
+  logic         cur_bank_r;
+  logic         pend_bank_now;
+  logic         pend_bank_nxt;
+  logic         cur_bank_nxt;
+  logic         inflight_r;
+  logic         inflight_nxt;
+  comp_sample_t cur_r;
+  comp_sample_t cur_nxt;
+
+  assign pend_bank_now = accept_r ? pend_bank_r : i_rail_cfg.bank_select;
+
+  always_comb begin
+    pend_bank_nxt = pend_bank_now;
+    cur_bank_nxt  = cur_bank_r;
+    inflight_nxt  = inflight_r;
+    cur_nxt       = cur_r;
+    if (!accept) begin
+      pend_bank_nxt = i_rail_cfg.bank_select;
+      cur_bank_nxt  = i_rail_cfg.bank_select;
+      inflight_nxt  = 1'b0;
+      cur_nxt       = '0;
+    end else if (start) begin
+      pend_bank_nxt = i_rail_cfg.bank_select;
+      cur_bank_nxt  = pend_bank_now;
+      inflight_nxt  = 1'b1;
+      cur_nxt       = start_sample;
+    end else if (o_duty_valid) begin
+      inflight_nxt = 1'b0;
+    end
+  end
+
+  // Product selection
+  logic                    issue_first;
+  logic                    issue_bank;
+  logic signed [ERR_W-1:0] issue_error;
+  logic signed [ERR_W-1:0] error1_r;
+  logic signed [ERR_W-1:0] error2_r;
+  logic signed [ACC_W-1:0] y1_r;
+  logic signed [ACC_W-1:0] y2_r;
+  logic signed [ACC_W-1:0] y_r;
+
+  assign issue_first   = start && i_own_slot;
+  assign o_issue_valid = issue_first || (active_r && !step_r[0]);
+  assign o_issue_op    = issue_first ? OP_B0 : mac_op_e'(step_r[STEP_W-1:1]);
+
+  always_comb begin
+    issue_error = '0;
+    issue_bank  = pend_bank_now;
+    case (o_issue_op)
+      OP_B0: begin
+        issue_error = issue_first ? start_sample.error : cur_r.error;
+        issue_bank  = issue_first ? pend_bank_now : cur_bank_r;
+      end
+      OP_B1:   issue_error = cur_r.error;
+      OP_B2:   issue_error = error1_r;
+      OP_B3:   issue_error = error2_r;
+      default: issue_error = '0;
+    endcase
+  end
+
+  always_comb begin
+    case (o_issue_op)
+      OP_A2:   o_issue_operand = y1_r;
+      OP_A3:   o_issue_operand = y2_r;
+      OP_A1:   o_issue_operand = y_r;
+      default: o_issue_operand = {issue_error, {ERR_SHIFT{1'b0}}};
+    endcase
+    o_issue_coef = i_coef[issue_bank][coef_index(o_issue_op)];
+  end
+
+  // History, shifted when a1 y[n] issues
+  logic shift_history;
+
+  assign shift_history = o_issue_valid && (o_issue_op == OP_A1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      error1_r <= '0;
+      error2_r <= '0;
+      y1_r     <= '0;
+      y2_r     <= '0;
+    end else if (shift_history) begin
+      error1_r <= cur_r.error;
+      error2_r <= error1_r;
+      y1_r     <= y_r;
+      y2_r     <= y1_r;
+    end
+  end
+
+  // Accumulation
+  logic                    partial_done_r;
+  logic signed [ACC_W-1:0] partial_r;
+  logic signed [ACC_W-1:0] output_r;
+  logic                    output_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      partial_r      <= '0;
+      partial_done_r <= 1'b0;
+      output_r       <= '0;
+      output_valid_r <= 1'b0;
+    end else begin
+      partial_done_r <= i_product_valid && (i_product_op == OP_A1);
+      output_valid_r <= i_product_valid && (i_product_op == OP_B0);
+      if (i_product_valid) begin
+        case (i_product_op)
+          OP_B0:   output_r <= sat_add(partial_r, i_product);
+          OP_B1:   partial_r <= i_product;
+          default: partial_r <= sat_add(partial_r, i_product);
+        endcase
+      end
+    end
+  end
+
+  // Boost, computed ahead from the sample in progress
+  logic signed [        MAG_W-1:0] error_wide;
+  logic        [        MAG_W-1:0] error_mag;
+  logic        [        MAG_W-1:0] boost_over_r;
+  logic                            boost_on_r;
+  logic                            boost_negative_r;
+  logic        [BOOST_SHIFT_W-1:0] boost_shift_r;
+  logic        [    SHIFTED_W-1:0] boost_shifted;
+  logic        [      BOOST_W-2:0] boost_mag;
+  logic signed [      BOOST_W-1:0] boost_r;
+
+  assign error_wide = MAG_W'(cur_r.error);
+  assign error_mag = error_wide[MAG_W-1] ? MAG_W'(-error_wide) : MAG_W'(error_wide);
+  assign boost_shifted = SHIFTED_W'(boost_over_r) << boost_shift_r;
+  assign boost_mag     = (|boost_shifted[SHIFTED_W-1:BOOST_W-1]) ? (BOOST_W - 1)'(BOOST_LIMIT)
+                                                                   : boost_shifted[BOOST_W-2:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      boost_over_r     <= '0;
+      boost_on_r       <= 1'b0;
+      boost_negative_r <= 1'b0;
+      boost_shift_r    <= '0;
+      boost_r          <= '0;
+    end else begin
+      boost_over_r     <= error_mag - MAG_W'(cur_r.boost_threshold);
+      boost_on_r       <= cur_r.boost_enable && (error_mag > MAG_W'(cur_r.boost_threshold));
+      boost_negative_r <= cur_r.error[ERR_W-1];
+      boost_shift_r    <= cur_r.boost_shift;
+      if (!boost_on_r) begin
+        boost_r <= '0;
+      end else if (boost_negative_r) begin
+        boost_r <= -$signed({1'b0, boost_mag});
+      end else begin
+        boost_r <= $signed({1'b0, boost_mag});
+      end
+    end
+  end
+
+  // History clamp, then boost and duty clamp
+  //
+  // Both clamps are min(max(x, lo), hi). We compare x with both limits and the limits with each
+  // other in parallel rather than clamping twice in series, which would not fit one cycle.
+  logic signed [     ACC_W-1:0] y_min;
+  logic signed [     ACC_W-1:0] y_max;
+  logic                         limits_crossed;
+  logic signed [     ACC_W-1:0] y_nxt;
+  logic                         y_valid_r;
+  logic signed [DUTY_SUM_W-1:0] duty_sum;
+  logic        [    DUTY_W-1:0] duty_nxt;
+  logic        [    DUTY_W-1:0] duty_r;
+  logic                         duty_valid_r;
+
+  assign y_min          = $signed(ACC_W'({cur_r.duty_min, {DUTY_SHIFT{1'b0}}}));
+  assign y_max          = $signed(ACC_W'({cur_r.duty_max, {DUTY_SHIFT{1'b0}}}));
+  assign limits_crossed = cur_r.duty_min > cur_r.duty_max;
+
+  always_comb begin
+    if (output_r < y_min) begin
+      y_nxt = limits_crossed ? y_max : y_min;
+    end else if (output_r > y_max) begin
+      y_nxt = y_max;
+    end else begin
+      y_nxt = output_r;
+    end
+  end
+
+  assign duty_sum = DUTY_SUM_W'(y_r >>> DUTY_SHIFT) + DUTY_SUM_W'(boost_r);
+
+  always_comb begin
+    if (duty_sum < $signed(DUTY_SUM_W'(cur_r.duty_min))) begin
+      duty_nxt = limits_crossed ? cur_r.duty_max : cur_r.duty_min;
+    end else if (duty_sum > $signed(DUTY_SUM_W'(cur_r.duty_max))) begin
+      duty_nxt = cur_r.duty_max;
+    end else begin
+      duty_nxt = duty_sum[DUTY_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      y_r          <= '0;
+      y_valid_r    <= 1'b0;
+      duty_r       <= '0;
+      duty_valid_r <= 1'b0;
+    end else begin
+      y_valid_r    <= output_valid_r;
+      duty_valid_r <= y_valid_r;
+      if (output_valid_r) begin
+        y_r <= y_nxt;
+      end
+      if (y_valid_r) begin
+        duty_r <= duty_nxt;
+      end
+    end
+  end
+
+  // On-time of the held duty
+  nvr_comp_ontime u_ontime (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (!accept),
+      .i_duty  (duty_r),
+      .i_period(i_rail_cfg.period),
+      .o_ontime(o_ontime)
+  );
+
+  // Trace, aligned with the on-time
+  logic              trace_valid_r;
+  logic [DUTY_W-1:0] trace_duty_r;
+  logic              duty_out_valid_r;
+  logic [DUTY_W-1:0] duty_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      trace_valid_r    <= 1'b0;
+      trace_duty_r     <= '0;
+      duty_out_valid_r <= 1'b0;
+    end else begin
+      trace_valid_r    <= duty_valid_r;
+      trace_duty_r     <= duty_r;
+      duty_out_valid_r <= trace_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      duty_out_r <= '0;
+    end else if (trace_valid_r && accept) begin
+      duty_out_r <= trace_duty_r;
+    end
+  end
+
+  assign o_duty_valid = duty_out_valid_r;
+  assign o_duty       = duty_out_r;
+
+  // Bank status
+  logic [1:0] in_use_nxt;
+  logic [1:0] in_use_r;
+  logic       active_bank_r;
+  logic       swap_done_r;
+
+  always_comb begin
+    in_use_nxt = '0;
+    in_use_nxt[i_rail_cfg.bank_select] = 1'b1;
+    in_use_nxt[pend_bank_nxt] = 1'b1;
+    if (inflight_nxt) begin
+      in_use_nxt[cur_bank_nxt] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_bank_r   <= 1'b0;
+      cur_bank_r    <= 1'b0;
+      inflight_r    <= 1'b0;
+      cur_r         <= '0;
+      in_use_r      <= 2'b01;
+      active_bank_r <= 1'b0;
+      swap_done_r   <= 1'b1;
+    end else begin
+      pend_bank_r   <= pend_bank_nxt;
+      cur_bank_r    <= cur_bank_nxt;
+      inflight_r    <= inflight_nxt;
+      cur_r         <= cur_nxt;
+      in_use_r      <= in_use_nxt;
+      active_bank_r <= i_rail_cfg.bank_select;
+      swap_done_r   <= !in_use_nxt[!i_rail_cfg.bank_select];
+    end
+  end
+
+  assign o_bank_in_use = in_use_r;
+  assign o_active_bank = active_bank_r;
+  assign o_swap_done   = swap_done_r;
+
+  // Overrun count, saturating
+  logic [OVERRUN_W-1:0] overrun_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overrun_count_r <= '0;
+    end else if (overrun && (overrun_count_r != '1)) begin
+      overrun_count_r <= overrun_count_r + OVERRUN_W'(1);
+    end
+  end
+
+  assign o_overrun_count = overrun_count_r;
+
+`ifndef SYNTHESIS
+  // Bank of the partial being built
+  logic partial_bank_r;
+  logic partial_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      partial_bank_r <= 1'b0;
+      partial_seen_r <= 1'b0;
+    end else if (o_issue_valid && (o_issue_op == OP_B1)) begin
+      partial_bank_r <= issue_bank;
+      partial_seen_r <= 1'b1;
+    end
+  end
+
+  // Products only in own slots
+  property p_own_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) o_issue_valid |-> i_own_slot;
+  endproperty
+  a_own_slot :
+  assert property (p_own_slot);
+
+  // Update bounds from the start cycle
+  property p_duty_bound_own;
+    @(posedge i_clk) disable iff (!i_rst_n || !accept)
+    start && i_own_slot |-> ##DUTY_STEP o_duty_valid;
+  endproperty
+  a_duty_bound_own :
+  assert property (p_duty_bound_own);
+
+  property p_duty_bound_other;
+    @(posedge i_clk) disable iff (!i_rst_n || !accept)
+    start && !i_own_slot |-> ##START_DUTY_BOUND o_duty_valid;
+  endproperty
+  a_duty_bound_other :
+  assert property (p_duty_bound_other);
+
+  property p_partial_bound_own;
+    @(posedge i_clk) disable iff (!i_rst_n || !accept)
+    start && i_own_slot |-> ##PARTIAL_STEP partial_done_r;
+  endproperty
+  a_partial_bound_own :
+  assert property (p_partial_bound_own);
+
+  property p_partial_bound_other;
+    @(posedge i_clk) disable iff (!i_rst_n || !accept)
+    start && !i_own_slot |-> ##START_PARTIAL_BOUND partial_done_r;
+  endproperty
+  a_partial_bound_other :
+  assert property (p_partial_bound_other);
+
+  // Seven products per update, a1 y[n] last
+  property p_last_issue_own;
+    @(posedge i_clk) disable iff (!i_rst_n || !accept)
+    start && i_own_slot |-> ##LAST_ISSUE_STEP (o_issue_valid && o_issue_op == OP_A1);
+  endproperty
+  a_last_issue_own :
+  assert property (p_last_issue_own);
+
+  property p_last_issue_other;
+    @(posedge i_clk) disable iff (!i_rst_n || !accept)
+    start && !i_own_slot |-> ##(LAST_ISSUE_STEP + 1) (o_issue_valid && o_issue_op == OP_A1);
+  endproperty
+  a_last_issue_other :
+  assert property (p_last_issue_other);
+
+  // The output is clamped before a1 y[n] uses it
+  property p_output_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) shift_history |-> !output_valid_r && !y_valid_r;
+  endproperty
+  a_output_ready :
+  assert property (p_output_ready);
+
+  // The partial is complete before the next b0 product arrives
+  logic partial_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      partial_pending_r <= 1'b0;
+    end else if (i_product_valid && (i_product_op == OP_B1)) begin
+      partial_pending_r <= 1'b1;
+    end else if (i_product_valid && (i_product_op == OP_A1)) begin
+      partial_pending_r <= 1'b0;
+    end
+  end
+
+  property p_partial_ready;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_product_valid && (i_product_op == OP_B0) |-> !partial_pending_r;
+  endproperty
+  a_partial_ready :
+  assert property (p_partial_ready);
+
+  // Sense-to-duty bound of every sample, held ones included
+  localparam int AGE_W = 6;
+  logic [AGE_W-1:0] hold_age_r;
+  logic [AGE_W-1:0] update_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      hold_age_r   <= '0;
+      update_age_r <= '0;
+    end else begin
+      if (sample_in && (hold_valid_r || active_r)) begin
+        hold_age_r <= AGE_W'(1);
+      end else if (hold_age_r != '1) begin
+        hold_age_r <= hold_age_r + AGE_W'(1);
+      end
+      if (start) begin
+        update_age_r <= hold_valid_r ? hold_age_r + AGE_W'(1) : AGE_W'(1);
+      end else if (update_age_r != '1) begin
+        update_age_r <= update_age_r + AGE_W'(1);
+      end
+    end
+  end
+
+  property p_sample_bound;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_duty_valid |-> update_age_r <= AGE_W'(SAMPLE_DUTY_BOUND);
+  endproperty
+  a_sample_bound :
+  assert property (p_sample_bound);
+
+  // Duty within the limits it was computed with
+  property p_duty_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    y_valid_r && (cur_r.duty_min <= cur_r.duty_max)
+    |-> (duty_nxt >= cur_r.duty_min) && (duty_nxt <= cur_r.duty_max);
+  endproperty
+  a_duty_range :
+  assert property (p_duty_range);
+
+  // A held sample starts in the first free cycle, so the hold never holds two
+  property p_hold_drains;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    hold_valid_r && !active_r && accept |-> start && (start_sample == hold_r);
+  endproperty
+  a_hold_drains :
+  assert property (p_hold_drains);
+
+  property p_hold_overrun;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    sample_in && hold_valid_r && active_r && (overrun_count_r != '1)
+    |=> overrun_count_r == $past(
+        overrun_count_r
+    ) + OVERRUN_W'(1);
+  endproperty
+  a_hold_overrun :
+  assert property (p_hold_overrun);
+
+  // All seven coefficients of one output from one bank
+  property p_bank_constant;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && partial_seen_r && (o_issue_op != OP_B1) |-> issue_bank == partial_bank_r;
+  endproperty
+  a_bank_constant :
+  assert property (p_bank_constant);
+
+  // The bank of every output in flight is reported in use
+  property p_bank_reported;
+    @(posedge i_clk) disable iff (!i_rst_n) inflight_r |-> o_bank_in_use[cur_bank_r];
+  endproperty
+  a_bank_reported :
+  assert property (p_bank_reported);
+`endif
+
+endmodule
