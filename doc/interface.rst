@@ -204,7 +204,8 @@ The reference model must reproduce the following bit for bit. ``sat32`` saturate
 
 1. Error: ``e[n] = sat16(T - D - v[n])``. ``T`` is the integer part of the slewed target and
    ``D`` the droop, both taken in the cycle the trimmed sample is handed to the compensator
-   (4 cycles after ``i_vadc_valid``) and held with it.
+   (4 cycles after ``i_vadc_valid``) and held with it. A sample handed over 4 or more cycles
+   after ``rail_current_valid`` uses the droop of that current, an earlier one the droop before.
 2. Droop: ``D = min((R_LL * max(I_rail, 0)) >> 16, 4095)`` with ``R_LL`` from ``DROOP`` and
    ``I_rail`` the rail current of the most recent boundary, recomputed by the time
    ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from soft start until the first
@@ -347,7 +348,9 @@ Commit
 ~~~~~~
 
 Shadowed fields are written to shadow copies. Writing 1 to ``CTRL.COMMIT`` requests a commit.
-For a rail that is off the shadow copies move to the active copies on the next clock edge. For a
+For a rail that is off the shadow copies move to the active copies at the edge that completes the
+write, so ``COMMIT_PENDING`` is never seen on an off rail, and ``EN`` and ``COMMIT`` written
+together start the soft start with the new settings. For a
 rail that is on they move at the rail's next period boundary, and a commit that changes ``P``
 also waits until every phase runs the present ``P``. All fields of the rail move in the same
 cycle. ``STATUS.COMMIT_PENDING`` is high from the request to the move. A write to any shadowed
@@ -547,13 +550,14 @@ A refused access completes with ``o_pslverr`` high and changes nothing.
   pending.
 * ``PHASE_ASSIGN`` or ``PHASE_RAIL`` write that would move a phase to or from a rail that is not
   off.
-* ``CTRL`` write that sets ``EN`` on a rail with no healthy assigned phase.
+* ``CTRL`` write that sets ``EN`` (from 0) on a rail with no healthy assigned phase.
 
 Register map
 ------------
 
 Access types: RW read-write, RO read-only, W1C write 1 to clear, W1 write 1 to act (reads 0).
-Shadowed fields (S) go to the active copy at commit. Reserved bits read 0 and ignore writes.
+Shadowed fields (S) go to the active copy at commit and read back the shadow copy.
+An address with either of its two low bits set is unmapped. Reserved bits read 0 and ignore writes.
 
 Global block
 ~~~~~~~~~~~~
@@ -605,8 +609,8 @@ Offset  Register      Bits    Access  Reset      Field
 \                     10      RO      1          SWAP_DONE
 \                     11      RO      0          active bank
 \                     19:16   RO      0          active count N
-\                     23:20   RO      0          assigned count S
-\                     27:24   RO      0          healthy assigned count
+\                     23:20   RO      see below  assigned count S
+\                     27:24   RO      see below  healthy assigned count
 0x08    PERIOD        10:0    RW S    600        P, counts
 0x0C    VTARGET       11:0    RW S    0          target code
 0x10    SLEW          15:0    RW S    0          slew rate, 0.16 codes per cycle
@@ -653,6 +657,9 @@ Offset  Register      Bits    Access  Reset      Field
 0x64    WINDOW        11:0    RO      0xFFF      effective OV code
 \                     27:16   RO      0          effective UV code
 ======  ============  ======  ======  =========  =====================================================
+
+The assigned and healthy counts follow the map, so after reset they read ``NUM_PHASES`` for
+rail 0 and 0 for rail 1.
 
 The telemetry averages are exponential: ``A += ((x << 4) - A) >>> TELEM_SHIFT`` at each trimmed
 sample for ``TELEM_V`` and at each boundary for ``TELEM_I``. They are zero while the rail is off.
