@@ -273,6 +273,7 @@ rail's on-time ``t`` plus its share trim ``s`` (both with four fraction bits):
 With ``h = L >> 1``, the high side turns on when ``c`` reaches ``h - ceil(w / 2)`` and off when ``c``
 reaches ``h + floor(w / 2)``, so a pulse is exactly ``w`` counts long. A new duty that arrives
 during a period recomputes ``w`` (with the same ``k``) and moves whichever edges are still ahead.
+The share trim and the skip decision are taken at the period start and hold for the period.
 Each edge happens at most once per period, so a period has at most one pulse.
 Overcurrent cuts at most one pulse per period and counts at most one event per period.
 
@@ -283,7 +284,9 @@ Every change between high and low passes through off for exactly ``DEAD`` cycles
 turns off ``DEAD`` cycles before the rising edge, and turns on ``DEAD`` cycles after the falling
 edge. The rising edge, once the low side has turned off for it, is fixed. The high time of a
 pulse is never shorter than ``MIN_ON`` unless a fault forces the phase off or low, and the time
-from a falling edge to the next rising edge is never shorter than ``MIN_OFF``.
+from a falling edge to the next rising edge is never shorter than ``MIN_OFF``. Where the
+placement rule would give a shorter off-time (after a commit raises ``MIN_OFF``, say), the rise
+waits and the width is kept.
 
 In a skipped period the phase holds low, or off when the rail's ``DIODE_EMU`` bit is set.
 
@@ -292,15 +295,19 @@ Interleaving
 
 The ``N`` active phases of a rail take slots 0 to ``N - 1`` in order of phase index. Slot ``k``
 has the offset ``k * step(N)``. A phase is aligned when its counter starts at 0 in the cycle the
-master counter equals its offset. At the start of each of its periods, a phase whose start
-missed its offset by ``d`` counts (taken in ``(-P/2, P/2]``) lengthens or shortens that period by
-``d``, limited to ``P >> 2``. A phase is therefore aligned again at most two periods after ``N``
+master counter equals its offset. At the start of each of its periods, a phase measures how late
+its start is against its offset, ``d`` counts taken in ``[-P/2, P/2)``. A late phase (``d > 0``)
+shortens that period by ``d`` and an early one lengthens it by ``-d``, limited to ``P >> 2``
+either way. For example, with ``P = 600`` a start exactly 300 counts late counts as 300 early and
+gives a 750-count period. A phase is therefore aligned again at most two periods after ``N``
 changes, with one pulse in every period.
 
 A change of ``P`` committed at a boundary does not end any phase's period early. A phase that is
 inside a period with the old ``P`` at the boundary finishes that period with the old length and
 the last on-time it had before the boundary, and takes the new ``P`` and the new on-time at its
-own next period start. From there it moves to its new offset by the rule above. A second commit
+own next period start. A period that starts in the commit cycle itself still counts as an old
+one, because the on-time for the new ``P`` is ready two cycles after the commit. From there it
+moves to its new offset by the rule above. A second commit
 that changes ``P`` waits until every phase of the rail has started a period with the present
 ``P``.
 
