@@ -9,7 +9,7 @@ PARAMS_large := -GNUM_RAILS=2 -GNUM_PHASES=12
 PARAMS_small := -GNUM_RAILS=1 -GNUM_PHASES=4
 BUILDS := large small
 
-.PHONY: all ci lint elab test test-header test-units test-top formal mutants mutants-draw synth clean
+.PHONY: all ci lint elab test test-header test-model test-units test-top formal mutants mutants-draw synth clean
 
 all: lint elab test
 
@@ -30,10 +30,13 @@ elab-%:
 	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(PARAMS_$*) --top $(TOP) -f $(FILELIST); script syn/elab.ys"
 
 # Self-checking tests
-test: test-header test-units test-top
+test: test-header test-model test-units test-top
 
 test-header:
 	$(PYTHON) dv/tests/check_header.py
+
+test-model:
+	bash dv/model/run_checks.sh
 
 test-units:
 	bash dv/unit/run_units.sh $(BUILD)/unit

@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# Model self-tests, float reference accuracy and the generated files being up to date
+set -u
+export PYTHONDONTWRITEBYTECODE=1
+model=$(cd "$(dirname "$0")" && pwd)
+cases="$model/../tests/cases"
+scratch=$(mktemp -d)
+trap 'rm -rf "$scratch"' EXIT
+failed=0
+
+python3 "$model/test_model.py" || failed=1
+python3 "$model/float_ref.py" || failed=1
+
+# Generated files must match their generators
+python3 "$model/design_coefficients.py" "$scratch/coef_default.txt"
+if cmp -s "$scratch/coef_default.txt" "$cases/coef_default.txt"; then
+  echo "coef_default.txt up to date"
+else
+  echo "coef_default.txt differs from design_coefficients.py"
+  failed=1
+fi
+cp "$cases/coef_default.txt" "$scratch/"
+python3 "$model/gen_cases.py" --out "$scratch" > /dev/null
+for file in "$cases"/*.txt; do
+  name=$(basename "$file")
+  if ! cmp -s "$file" "$scratch/$name"; then
+    echo "$name differs from gen_cases.py"
+    failed=1
+  fi
+done
+
+if [ "$failed" -eq 0 ]; then
+  echo "1 passed, 0 failed"
+else
+  echo "0 passed, 1 failed"
+fi
+exit "$failed"

@@ -1,0 +1,343 @@
+#!/usr/bin/env python3
+"""Stimulus and expected duties for the nvr_comp unit testbench, from the reference model."""
+
+import argparse
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+
+from case_file import read_case, read_coefficients  # noqa: E402
+from nvr_model import (CompConfig, CompensatorRail, droop_codes, ontime_of, sat)  # noqa: E402
+
+CASES = os.path.join(HERE, "..", "..", "tests", "cases")
+
+# Event kinds understood by the testbench
+CFG = 1
+COMMIT = 2
+COEF = 3
+STATE = 4
+PROT = 5
+TARGET = 6
+BOUNDARY = 7
+CURRENT = 8
+SAMPLE = 9
+CHECK_ONTIME = 10
+CHECK_SWAP = 11
+
+RAIL_OFF = 0
+RAIL_SOFT_START = 1
+RAIL_RUN = 2
+RAIL_FAULT = 3
+PROT_NORMAL = 0
+PROT_HICCUP = 2
+
+
+class RailPlan:
+    """Stimulus of one rail."""
+
+    def __init__(self, rail, period, bank0, bank1):
+        self.rail = rail
+        self.events = []
+        self.period = period
+        self.cfg = {"period": period, "dmin": 0, "dmax": 0x4000, "boost_en": 0, "thr": 0,
+                    "shift": 0, "droop": 0, "bank": 0}
+        self.banks = [list(bank0), list(bank1)]
+        self.last_cycle = 0
+
+    def add(self, cycle, kind, *values):
+        self.events.append((cycle, kind, self.rail) + tuple(values))
+
+    def set_cfg(self, cycle, **fields):
+        self.cfg.update(fields)
+        c = self.cfg
+        self.add(cycle, CFG, c["period"], c["dmin"], c["dmax"], c["boost_en"], c["thr"], c["shift"],
+                 c["droop"], c["bank"])
+        self.add(cycle, COMMIT)
+        self.period = c["period"]
+
+    def write_bank(self, cycle, bank, values):
+        self.banks[bank] = list(values)
+        for index, value in enumerate(values):
+            self.add(cycle, COEF, bank, index, value & 0xFFFFFF)
+
+    def set_state(self, cycle, state, prot=PROT_NORMAL):
+        self.add(cycle, STATE, state)
+        self.add(cycle, PROT, prot)
+
+    def current(self, cycle, value):
+        self.add(cycle, CURRENT, value & 0xFFFFF)
+
+    def sample(self, cycle, value, target):
+        self.add(cycle, TARGET, target)
+        self.add(cycle, SAMPLE, value)
+
+
+def expected_outputs(plan):
+    """Replay the rail's events through the model to get duties in order."""
+    comp = CompensatorRail()
+    cfg = {"period": 600, "dmin": 0, "dmax": 0x4000, "boost_en": 0, "thr": 0, "shift": 0,
+           "droop": 0, "bank": 0}
+    banks = [[0] * 7, [0] * 7]
+    state = RAIL_OFF
+    droop = 0
+    droop_old = 0
+    droop_cycle = -100
+    target = 0
+    next_bank = 0
+    busy_until = -100
+    queue = []
+    outputs = []
+    overrun = 0
+    swaps = []
+    last_duty = 0
+    events = sorted(plan.events, key=lambda e: (e[0], e[1]))
+    checks = []
+
+    def compute(sample):
+        result = comp.step(sample["error"], banks[sample["bank"]], sample["cfg"])
+        outputs.append((sample["cycle"], result.duty, result.ontime))
+        return result.duty
+
+    for event in events:
+        cycle, kind, _ = event[:3]
+        values = event[3:]
+
+        # Samples are computed in order once they can no longer be replaced
+        while queue and cycle - queue[0]["cycle"] > 40:
+            sample = queue.pop(0)
+            if not sample["replaced"]:
+                last_duty = compute(sample)
+        if kind == CFG:
+            period, dmin, dmax, boost_en, thr, shift, droop_reg, bank = values
+            if bank != cfg["bank"]:
+                swaps.append(cycle)
+            if period != cfg["period"]:
+                checks.append((cycle + 3, CHECK_ONTIME, plan.rail, ontime_of(last_duty, period)))
+            cfg = dict(period=period, dmin=dmin, dmax=dmax, boost_en=boost_en, thr=thr, shift=shift,
+                       droop=droop_reg, bank=bank)
+        elif kind == COEF:
+            bank, index, value = values
+            banks[bank][index] = value - (1 << 24) if value >> 23 else value
+        elif kind == STATE:
+            if values[0] == RAIL_SOFT_START and state in (RAIL_OFF, RAIL_FAULT):
+                comp.clear()
+                droop = droop_old = 0
+                droop_cycle = -100
+                next_bank = cfg["bank"]
+            if values[0] in (RAIL_OFF, RAIL_FAULT):
+                comp.clear()
+            state = values[0]
+        elif kind == TARGET:
+            target = values[0]
+        elif kind == CURRENT:
+            value = values[0] - (1 << 20) if values[0] >> 19 else values[0]
+            droop_old = droop
+            droop = droop_codes(cfg["droop"], value)
+            droop_cycle = cycle
+        elif kind == SAMPLE:
+            if state not in (RAIL_SOFT_START, RAIL_RUN):
+                continue
+            if 0 < cycle - droop_cycle < 4:
+                raise SystemExit(f"rail {plan.rail} sample at {cycle} inside the droop window")
+            used_droop = droop if cycle - droop_cycle >= 4 else droop_old
+            error = sat(target - used_droop - values[0], 16)
+            if queue and queue[-1]["held"] and not queue[-1]["replaced"] and cycle < queue[-1]["start"]:
+                # The held sample is replaced and this one takes its place
+                queue[-1]["replaced"] = True
+                overrun += 1
+                start = queue[-1]["start"]
+                next_bank = queue[-1]["bank"]
+                held = True
+            elif cycle < busy_until:
+                start = busy_until
+                held = True
+            else:
+                start = cycle
+                held = False
+            busy_until = start + 18
+            sample = {"cycle": cycle, "start": start, "error": error, "held": held, "replaced": False,
+                      "bank": next_bank, "cfg": CompConfig(cfg["dmin"], cfg["dmax"], cfg["boost_en"],
+                                                           cfg["thr"], cfg["shift"], cfg["period"])}
+            queue.append(sample)
+            next_bank = cfg["bank"]
+            if any(abs(start - s) <= 4 for s in swaps):
+                raise SystemExit(f"rail {plan.rail} sample start at {start} next to a bank swap")
+        while len(queue) > 1:
+            sample = queue.pop(0)
+            if not sample["replaced"]:
+                last_duty = compute(sample)
+    for sample in queue:
+        if not sample["replaced"]:
+            compute(sample)
+    return outputs, overrun, checks
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+
+    table = read_coefficients(os.path.join(CASES, "coef_default.txt"))
+    bank0 = [table[name] for name in ("b0", "b1", "b2", "b3", "a1", "a2", "a3")]
+    bank1 = [int(round(c * 0.75)) for c in bank0[:4]] + bank0[4:]
+    garbage = [0x7FFFFF, -0x800000, 0x123456, -0x2468A, 0x400000, -0x300000, 0x0ABCDE]
+    load_step = read_case(os.path.join(CASES, "load_step.txt"))
+    windup = read_case(os.path.join(CASES, "clamp_windup.txt"))
+    release = read_case(os.path.join(CASES, "load_release_full_scale.txt"))
+
+    for run, with_rail_one in (("busy", True), ("idle", False)):
+        rails = [rail_zero(bank0, bank1, garbage, load_step, windup)]
+        if with_rail_one:
+            rails.append(rail_one(bank0, bank1, garbage, release))
+        write_run(args.out, run, rails)
+
+
+def rail_zero(bank0, bank1, garbage, load_step, windup):
+    plan = RailPlan(0, 600, bank0, bank1)
+    plan.write_bank(5, 0, bank0)
+    plan.write_bank(5, 1, bank1)
+    plan.set_cfg(6, droop=2000, dmax=0x4000)
+    plan.set_state(20, RAIL_SOFT_START)
+    drive(plan, load_step, 0, 700, first=57, spacing=50, boundary_offset=23, state_run=200,
+          swaps=[(300, 1), (500, 0)], bank_values=(bank0, bank1), garbage=garbage, period_change=(600, 480))
+    cycle = plan.last_cycle + 100
+
+    # Fault, a sample that must produce nothing, and a new soft start with the windup case
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    plan.sample(cycle + 30, 1500, 1600)
+    plan.set_cfg(cycle + 60, dmax=0x1200, droop=0, period=480)
+    plan.set_state(cycle + 100, RAIL_SOFT_START)
+    drive(plan, windup, 200, 1000, first=cycle + 137, spacing=50, boundary_offset=cycle + 103,
+          state_run=None, swaps=[], bank_values=(bank0, bank1), garbage=garbage, period_change=None)
+    cycle = plan.last_cycle + 60
+
+    # Hold and overrun on rail 0
+    burst(plan, cycle, 1590, 1600)
+    return plan
+
+
+def rail_one(bank0, bank1, garbage, release):
+    plan = RailPlan(1, 700, bank1, bank0)
+    plan.write_bank(8, 0, bank1)
+    plan.write_bank(8, 1, bank0)
+    plan.set_cfg(9, period=700, droop=0, dmax=0x4000, boost_en=1, thr=40, shift=6)
+    plan.set_state(31, RAIL_SOFT_START)
+    for index in range(3):
+        burst(plan, 400 + 2000 * index, 3890, 3900)
+    drive(plan, release, 600, 1300, first=7000, spacing=53, boundary_offset=7011, state_run=50,
+          swaps=[(200, 1)], bank_values=(bank1, bank0), garbage=garbage, period_change=(400, 1100))
+    cycle = plan.last_cycle + 100
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    for index in range(5):
+        plan.sample(cycle + 10 + 7 * index, 4095, 3900)
+    plan.set_state(cycle + 200, RAIL_OFF)
+    return plan
+
+
+def burst(plan, cycle, value, target):
+    """Two samples 3 cycles apart (the second is held) and three within 6 (the middle one is replaced)."""
+    plan.sample(cycle, value, target)
+    plan.sample(cycle + 3, value - 5, target)
+    plan.sample(cycle + 100, value + 3, target)
+    plan.sample(cycle + 103, value - 9, target)
+    plan.sample(cycle + 106, value + 7, target)
+    plan.sample(cycle + 200, value, target)
+    plan.last_cycle = cycle + 200
+
+
+def drive(plan, case, first_index, last_index, first, spacing, boundary_offset, state_run, swaps,
+          bank_values, garbage, period_change):
+    """Replay a recorded case through one rail with boundaries, currents, bank swaps and a period change."""
+    count = last_index - first_index
+    sample_cycles = [first + spacing * n for n in range(count)]
+    swap_at = {}
+    for index, bank in swaps:
+        swap_at[sample_cycles[index] + spacing // 2] = bank
+    change_at = None
+    if period_change:
+        change_at = sample_cycles[period_change[0]] + spacing // 2 + 5
+    period = plan.period
+    boundary = boundary_offset
+    while boundary < first:
+        boundary += period
+    boundaries = []
+    cycle = boundary
+    while cycle <= sample_cycles[-1]:
+        boundaries.append(cycle)
+        cycle += period
+    # Commits happen at boundaries, so move each swap and period change to the next one
+    boundary_events = {}
+    for at, bank in swap_at.items():
+        target = min(b for b in boundaries if b >= at)
+        boundary_events.setdefault(target, []).append(("swap", bank))
+    if change_at is not None:
+        target = min(b for b in boundaries if b >= change_at)
+        boundary_events.setdefault(target, []).append(("period", period_change[1]))
+
+    items = [(b, 0, "boundary") for b in boundaries] + [(c, 1, "sample") for c in sample_cycles]
+    items.sort()
+    sample_number = 0
+    pending_garbage = []
+    for cycle, _, kind in items:
+        if kind == "boundary":
+            plan.add(cycle, BOUNDARY)
+            for action, value in boundary_events.get(cycle, []):
+                if action == "swap":
+                    old = plan.cfg["bank"]
+                    plan.set_cfg(cycle, bank=value)
+                    plan.add(cycle + 2, CHECK_SWAP, 0, old, 1)
+                    pending_garbage.append((old, cycle))
+                else:
+                    plan.set_cfg(cycle, period=value)
+            load = case.load[first_index + min(sample_number, count - 1)]
+            current = int(load * 16)
+            current_cycle = cycle + 2
+            while any(0 <= c - current_cycle < 4 for c in sample_cycles):
+                current_cycle += 1
+            plan.current(current_cycle, current)
+        else:
+            index = first_index + sample_number
+            plan.sample(cycle, case.raw[index], case.target[index])
+            if state_run is not None and sample_number == state_run:
+                plan.set_state(cycle + 1, RAIL_RUN)
+            # Two samples after a swap the old bank is free, so fill it with garbage
+            for old, swap_cycle in list(pending_garbage):
+                later = [c for c in sample_cycles if c > swap_cycle]
+                if len(later) >= 2 and cycle == later[1]:
+                    plan.write_bank(cycle - spacing // 2 + 20, old, garbage)
+                    plan.add(cycle - spacing // 2 + 19, CHECK_SWAP, 1, old, 0)
+                    pending_garbage.remove((old, swap_cycle))
+                    restore = bank_values[0] if old == 0 else bank_values[1]
+                    restore_cycle = cycle + spacing * 20 + spacing // 2
+                    plan.write_bank(restore_cycle, old, restore)
+            sample_number += 1
+    plan.last_cycle = sample_cycles[-1]
+
+
+def write_run(out, run, plans):
+    stimulus = []
+    expected = []
+    for plan in plans:
+        outputs, overrun, checks = expected_outputs(plan)
+        stimulus += plan.events + checks
+        for cycle, duty, ontime in outputs:
+            expected.append(f"{plan.rail} {cycle} {duty} {ontime}")
+        expected.append(f"overrun {plan.rail} {overrun}")
+    stimulus.sort(key=lambda event: (event[0], event[1]))
+    end = max(event[0] for event in stimulus) + 200
+    with open(os.path.join(out, f"comp_{run}.stim"), "w") as handle:
+        for event in stimulus:
+            fields = list(event) + [0] * (11 - len(event))
+            handle.write(" ".join(str(int(v)) for v in fields) + "\n")
+        handle.write(f"{end} 99 0 0 0 0 0 0 0 0 0\n")
+    with open(os.path.join(out, f"comp_{run}.exp"), "w") as handle:
+        handle.write("\n".join(expected) + "\n")
+    print(f"{run}: {len(stimulus)} events, {sum(1 for e in expected if not e.startswith('overrun'))} duties")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,444 @@
+#!/usr/bin/env python3
+"""Check the nvr_dpwm testbench log against the modulator rules of the interface specification."""
+
+import bisect
+import sys
+from collections import defaultdict
+
+PHASE_OFF, PHASE_WAKE, PHASE_ACTIVE, PHASE_SHED, PHASE_ISOLATED = range(5)
+RAIL_OFF, RAIL_SOFT_START, RAIL_RUN, RAIL_FAULT = range(4)
+PROT_NORMAL, PROT_CROWBAR = 0, 1
+PIPELINE = 4
+ONTIME_MAX = (1 << 15) - 1
+
+
+def bitrev4(value):
+    return int(f"{value & 15:04b}"[::-1], 2)
+
+
+class Timeline:
+    """Values that change at logged cycles."""
+
+    def __init__(self, initial=None):
+        self.cycles = []
+        self.values = []
+        self.initial = initial
+
+    def add(self, cycle, value):
+        self.cycles.append(cycle)
+        self.values.append(value)
+
+    def at(self, cycle):
+        index = bisect.bisect_right(self.cycles, cycle) - 1
+        return self.values[index] if index >= 0 else self.initial
+
+    def changes(self, first, last):
+        low = bisect.bisect_left(self.cycles, first)
+        high = bisect.bisect_right(self.cycles, last)
+        return list(zip(self.cycles[low:high], self.values[low:high]))
+
+
+class Checker:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+        self.shown = 0
+
+    def ok(self, condition, message):
+        if condition:
+            self.passed += 1
+        else:
+            self.failed += 1
+            if self.shown < 60:
+                print(f"MISMATCH {message}")
+                self.shown += 1
+        return condition
+
+
+def load(path):
+    log = defaultdict(list)
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            kind = fields[0]
+            if kind == "M":
+                log["M"].append((int(fields[1]), fields[2]))
+            else:
+                log[kind].append(tuple(int(v) for v in fields[1:]))
+    return log
+
+
+def main():
+    path = sys.argv[1] if len(sys.argv) > 1 else "dpwm.log"
+    try:
+        log = load(path)
+    except OSError as error:
+        print(f"cannot read {path}: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    check = Checker()
+    phases = 12
+
+    # Timelines of the stimulus
+    cfg = Timeline()
+    commits = []
+    for cycle, _, commit, period, min_on, min_off, dead, skip, diode in log["K"]:
+        cfg.add(cycle, dict(period=period, min_on=min_on, min_off=min_off, dead=dead, skip=skip, diode=diode))
+        if commit:
+            commits.append(cycle)
+    ontimes = defaultdict(Timeline)
+    for cycle, _, value, period in log["U"]:
+        ontimes[period].add(cycle, value)
+    all_ontimes = sorted(cycle for cycle, _, _, _ in log["U"])
+    trims = [Timeline(0) for _ in range(phases)]
+    for cycle, phase, value in log["H"]:
+        trims[phase].add(cycle, value)
+    states = [Timeline((PHASE_OFF, 0)) for _ in range(phases)]
+    for cycle, phase, state, offset in log["Q"]:
+        states[phase].add(cycle, (state, offset))
+    rail = Timeline((RAIL_OFF, PROT_NORMAL))
+    for cycle, _, state, prot in log["Y"]:
+        rail.add(cycle, (state, prot))
+    isolation = [Timeline(0) for _ in range(phases)]
+    for cycle, phase, value in log["Z"]:
+        isolation[phase].add(cycle, value)
+    markers = log["M"]
+    end = markers[-1][0] if markers else 0
+
+    # Outputs
+    outputs = [Timeline((0, 0, 0)) for _ in range(phases)]
+    for cycle, phase, high, low, enable in log["O"]:
+        outputs[phase].add(cycle, (high, low, enable))
+        check.ok(not (high and low), f"@{cycle} phase {phase}: high and low together")
+        check.ok(enable or not (high or low), f"@{cycle} phase {phase}: driven with enable low")
+    starts = [[] for _ in range(phases)]
+    for cycle, phase, skipped in log["T"]:
+        starts[phase].append((cycle, skipped))
+    boundaries = [cycle for cycle, _, _ in log["B"]]
+    for cycle, _, count in log["B"]:
+        check.ok(count == 0, f"@{cycle} boundary with master count {count}")
+
+    # Boundaries come every P
+    for first, second in zip(boundaries, boundaries[1:]):
+        period = cfg.at(first)["period"]
+        if rail.at(first)[0] in (RAIL_SOFT_START, RAIL_RUN) and rail.at(second)[0] in (RAIL_SOFT_START, RAIL_RUN):
+            check.ok(second - first == period, f"@{second} boundary {second - first} after the last, P {period}")
+
+    def segment(cycle):
+        name = ""
+        for at, text in markers:
+            if at <= cycle:
+                name = text
+        return name
+
+    def edges(phase, first, last):
+        """Rises and falls of high and low between two cycles, inclusive."""
+        result = {"high_rise": [], "high_fall": [], "low_rise": [], "low_fall": []}
+        before = outputs[phase].at(first - 1)
+        for cycle, value in outputs[phase].changes(first, last):
+            if value[0] and not before[0]:
+                result["high_rise"].append(cycle)
+            if before[0] and not value[0]:
+                result["high_fall"].append(cycle)
+            if value[1] and not before[1]:
+                result["low_rise"].append(cycle)
+            if before[1] and not value[1]:
+                result["low_fall"].append(cycle)
+            before = value
+        return result
+
+    def master_count(cycle):
+        index = bisect.bisect_right(boundaries, cycle) - 1
+        return cycle - boundaries[index] if index >= 0 else None
+
+    def period_of(cycle):
+        """P a period starting in this cycle runs with."""
+        return cfg.at(cycle)["period"]
+
+    def quiet(phase, first, last):
+        """Normal modulation throughout, offsets may move."""
+        if rail.at(first) != (RAIL_RUN, PROT_NORMAL) or rail.changes(first, last):
+            return False
+        if states[phase].at(first)[0] != PHASE_ACTIVE:
+            return False
+        if any(value[0] != PHASE_ACTIVE for _, value in states[phase].changes(first + 1, last)):
+            return False
+        return not isolation[phase].at(last)
+
+    def period_for(start, length):
+        """The P whose length range holds this period, old or new around a commit."""
+        candidates = {period_of(start)}
+        for cycle in commits:
+            if start - 2 * 1500 <= cycle <= start + 2:
+                candidates.add(cfg.at(cycle - 1)["period"])
+                candidates.add(cfg.at(cycle)["period"])
+        fits = [p for p in candidates if p - (p >> 2) <= length <= p + (p >> 2)]
+        return fits[0] if len(fits) == 1 else None
+
+    dither = defaultdict(list)
+    widths = defaultdict(list)
+    pulses_checked = defaultdict(int)
+
+    for phase in range(phases):
+        periods = starts[phase]
+        for index in range(len(periods) - 1):
+            start, _ = periods[index]
+            stop, skipped = periods[index + 1]
+            length = stop - start
+            label = f"phase {phase} period at {start} ({segment(start)})"
+            if not quiet(phase, start - 1, stop):
+                continue
+            settings = cfg.at(start)
+            period = period_for(start, length)
+            if not check.ok(period is not None, f"{label}: length {length} fits no period in force"):
+                continue
+            state, offset = states[phase].at(start)
+
+            # Length from the realignment rule
+            count = master_count(start)
+            if count is not None and not states[phase].changes(start - 2, start + 2):
+                miss = (count - offset) % period
+                if miss > period // 2:
+                    miss -= period
+                limit = period >> 2
+                expected = period - max(-limit, min(limit, miss))
+                # The sign of a miss of exactly P/2 is not fixed, so both directions pass
+                allowed = {expected, period + limit} if miss == period // 2 else {expected}
+                if not any(abs(start - c) <= 2 for c in commits) and period == period_of(start):
+                    check.ok(length in allowed, f"{label}: length {length}, expected {sorted(allowed)} "
+                             f"(P {period}, master count {count}, offset {offset})")
+
+            # On-time in force at each edge, from the on-time of this period's P
+            found = edges(phase, start, stop - 1)
+            rises = found["high_rise"]
+            falls = found["high_fall"]
+            if not check.ok(len(rises) <= 1 and len(falls) <= 1,
+                            f"{label}: {len(rises)} rises and {len(falls)} falls in one period"):
+                continue
+            check.ok(bool(skipped) == (not rises), f"{label}: skipped flag {skipped} with {len(rises)} rises")
+            timeline = ontimes[period]
+
+            def command(edge):
+                """Commands that may set this edge, with the trim of the period start or of the edge."""
+                if any(edge - 2 * PIPELINE <= c <= edge for c in all_ontimes):
+                    return None
+                value = timeline.at(edge - PIPELINE)
+                if value is None:
+                    return None
+                return {max(0, min(value + trims[phase].at(at), ONTIME_MAX)) for at in (start, edge - PIPELINE)}
+
+            def limited(width):
+                return max(settings["min_on"], min(width, length - settings["min_off"]))
+
+            half = length >> 1
+            edge_for_rise = rises[0] if rises else start + half
+            commands = command(edge_for_rise)
+            if commands is None or (falls and command(falls[0]) != commands):
+                continue
+            x = min(commands)
+            if len(commands) > 1 and rises and falls:
+                # Trim moved inside the period, take the command that fits the pulse
+                for value in sorted(commands):
+                    if falls[0] - rises[0] in ((value >> 4), (value >> 4) + 1):
+                        x = value
+            base = x >> 4
+            fraction = x & 15
+            choices = {base} | ({base + 1} if fraction else set())
+            skip_all = all(w < settings["skip"] for w in choices)
+            skip_none = all(w >= settings["skip"] for w in choices)
+            if not rises:
+                check.ok(not skip_none, f"{label}: no pulse, on-time {x / 16:.4f} counts is above SKIP "
+                         f"{settings['skip']}")
+                # Hold low, or off in diode emulation, after the dead time of the last fall
+                if any(start - 2 <= c <= stop for c in commits):
+                    continue
+                # A new on-time in the period may end the skip, so the hold is checked up to it
+                arrivals = [c for c in all_ontimes if start < c < stop]
+                last = arrivals[0] if arrivals else stop - 1
+                hold = outputs[phase].changes(start + settings["dead"] + 1, last)
+                level = outputs[phase].at(start + settings["dead"] + 1)
+                expected_level = (0, 0, 1) if settings["diode"] else (0, 1, 1)
+                check.ok(level == expected_level and not hold,
+                         f"{label}: skipped period holds {level} with changes {hold[:3]}, expected {expected_level}")
+                continue
+            if not falls:
+                check.ok(False, f"{label}: rise at {rises[0]} without a fall in the period")
+                continue
+            check.ok(not skip_all, f"{label}: pulse with on-time {x / 16:.4f} below SKIP {settings['skip']}")
+            rise = rises[0] - start
+            fall = falls[0] - start
+            width = fall - rise
+            allowed = sorted({limited(w) for w in choices if w >= settings["skip"]})
+            match = [w for w in allowed if rise == half - (w + 1) // 2 and fall == half + w // 2]
+
+            # A rise held back to keep MIN_OFF after a commit, with the fall at its place or the width kept
+            previous = edges(phase, start - 2 * length, rises[0] - 1)["high_fall"]
+            if not match and previous:
+                for w in allowed:
+                    held = previous[-1] + settings["min_off"] - start
+                    if half - (w + 1) // 2 < held == rise and fall in (half + w // 2, rise + w):
+                        match = [w]
+            check.ok(bool(match), f"{label}: rise at +{rise}, fall at +{fall}, width {width}, expected width "
+                     f"{allowed} at +{[half - (w + 1) // 2 for w in allowed]} and +{[half + w // 2 for w in allowed]} "
+                     f"(on-time {x / 16:.4f}, L {length})")
+            check.ok(width >= settings["min_on"], f"{label}: width {width} below MIN_ON")
+            pulses_checked[segment(start)] += 1
+            if fraction and limited(base) != limited(base + 1) and match:
+                dither[phase].append((index, fraction, int(width == limited(base + 1)), start))
+            if limited(base) == base and limited(base + 1) == base + 1:
+                widths[phase].append((index, x, width))
+
+            # Dead time on both edges and minimum off-time
+            dead_rise = cfg.at(rises[0])["dead"]
+            dead_fall = cfg.at(falls[0])["dead"]
+            low = edges(phase, start - 80, stop + 80)
+            before_rise = [c for c in low["low_fall"] if c <= rises[0]]
+            if outputs[phase].at(rises[0] - dead_rise - 1)[1]:
+                check.ok(bool(before_rise) and before_rise[-1] == rises[0] - dead_rise,
+                         f"{label}: low side off at {before_rise[-1:]} for the rise at {rises[0]}, "
+                         f"dead time {dead_rise}")
+            after_fall = [c for c in low["low_rise"] if c >= falls[0]]
+            check.ok(bool(after_fall) and after_fall[0] == falls[0] + dead_fall,
+                     f"{label}: low side on at {after_fall[:1]} after the fall at {falls[0]}, "
+                     f"dead time {dead_fall}")
+            previous = edges(phase, start - 2 * length, rises[0] - 1)["high_fall"]
+            if previous:
+                check.ok(rises[0] - previous[-1] >= settings["min_off"],
+                         f"{label}: off time {rises[0] - previous[-1]} below MIN_OFF {settings['min_off']}")
+
+    # Dither spreads the fraction over every 16 periods
+    for phase, records in dither.items():
+        runs = [[]]
+        for record in records:
+            if runs[-1] and record[3] - runs[-1][-1][3] > 2 * 1500:
+                runs.append([])
+            runs[-1].append(record)
+        for run in runs:
+            fits = [k0 for k0 in range(16)
+                    if all((bitrev4(k0 + index) < fraction) == bool(long) for index, fraction, long, _ in run)]
+            if not fits:
+                best = max(range(16), key=lambda k0: sum((bitrev4(k0 + i) < f) == bool(g) for i, f, g, _ in run))
+                wrong = [(c, f, g) for i, f, g, c in run if (bitrev4(best + i) < f) != bool(g)]
+                detail = f", best fit leaves {len(wrong)} of {len(run)} wrong, first (cycle, f, long) {wrong[:3]}"
+            else:
+                detail = ""
+            check.ok(bool(fits), f"phase {phase}: long pulses from {run[0][3]} do not follow bitrev4(k) < f "
+                     f"for any k{detail}")
+    for phase, records in widths.items():
+        for position in range(len(records) - 15):
+            window = records[position:position + 16]
+            if window[-1][0] - window[0][0] != 15 or len({x for _, x, _ in window}) != 1:
+                continue
+            x = window[0][1]
+            total = sum(w for _, _, w in window)
+            check.ok(total == 16 * (x >> 4) + (x & 15),
+                     f"phase {phase}: 16 pulses from period {window[0][0]} sum to {total}, expected "
+                     f"{16 * (x >> 4) + (x & 15)} for on-time {x / 16:.4f}")
+
+    # Realignment within two periods of a change of N or P
+    changes = sorted({c for c, _, _, _ in log["Q"]} | set(commits))
+    for phase in range(phases):
+        cycles = [c for c, _ in starts[phase]]
+        for change in changes:
+            later = [c for c in cycles if c > change + 2]
+            if len(later) < 4:
+                continue
+            if states[phase].at(later[3])[0] != PHASE_ACTIVE or rail.at(later[3]) != (RAIL_RUN, PROT_NORMAL):
+                continue
+            nxt = [c for c in changes if c > change]
+            if nxt and nxt[0] <= later[3]:
+                continue
+            # The third start after the change is aligned: the first may still be an old-P period
+            start = later[2]
+            offset = states[phase].at(start)[1]
+            check.ok(master_count(start) == offset,
+                     f"phase {phase}: start at {start}, master count {master_count(start)}, offset {offset}, "
+                     f"not aligned two periods after the change at {change} ({segment(change)})")
+
+    # Shed: the phase finishes its period with its pulse, then goes off with its enable low
+    for cycle, phase in log["F"]:
+        shed = [c for c, (state, _) in zip(states[phase].cycles, states[phase].values)
+                if state == PHASE_SHED and c <= cycle]
+        if not check.ok(bool(shed), f"@{cycle} phase {phase}: shed done without a shed"):
+            continue
+        begin = shed[-1]
+        period_starts = [c for c, _ in starts[phase] if c <= begin]
+        first = period_starts[-1] if period_starts else begin
+        rises = edges(phase, first, cycle)["high_rise"]
+        check.ok(len(rises) == 1, f"@{cycle} phase {phase}: {len(rises)} pulses between the period start "
+                 f"{first} and shed done")
+        later = [c for c, _ in starts[phase] if begin < c < cycle + 10]
+        check.ok(not [c for c in later if c > begin + 1 and c < cycle - 1],
+                 f"phase {phase}: new period at {later} while shedding")
+        after = outputs[phase].at(cycle + 1)
+        check.ok(after == (0, 0, 0), f"@{cycle} phase {phase}: {after} after shed done, expected off")
+        rises = edges(phase, cycle + 1, cycle + 2000)["high_rise"]
+        wake = [c for c, (state, _) in zip(states[phase].cycles, states[phase].values) if c > cycle]
+        if wake:
+            rises = [c for c in rises if c < wake[0]]
+        check.ok(not rises, f"phase {phase}: pulse at {rises[:1]} after shed done")
+
+    # Wake: enable first, then the first period at the slot offset with no partial pulse
+    for cycle, phase, state, offset in log["Q"]:
+        if state != PHASE_WAKE:
+            continue
+        check.ok(outputs[phase].at(cycle + 2)[2] == 1, f"@{cycle} phase {phase}: enable not high while waking")
+        active = [c for c, (s, _) in zip(states[phase].cycles, states[phase].values) if c > cycle and s == PHASE_ACTIVE]
+        first = [c for c, _ in starts[phase] if c > cycle]
+        if not active or not first:
+            check.ok(False, f"@{cycle} phase {phase}: added phase never started")
+            continue
+        rises = edges(phase, cycle, first[0] - 1)["high_rise"]
+        check.ok(not rises, f"@{cycle} phase {phase}: pulse at {rises[:1]} before its first period")
+        check.ok(first[0] >= active[0], f"phase {phase}: first period at {first[0]} before the wake time ended")
+        check.ok(master_count(first[0]) == offset, f"phase {phase}: first period at master count "
+                 f"{master_count(first[0])}, offset {offset}")
+
+    # Output priority
+    for cycle, phase, value in log["Z"]:
+        if not value:
+            continue
+        release = [c for c, v in isolation[phase].changes(cycle + 1, end) if not v]
+        last = release[0] if release else end
+        after = outputs[phase].at(cycle + 1)
+        changes_after = [v for c, v in outputs[phase].changes(cycle + 2, last) if v != (0, 0, 0)]
+        check.ok(after == (0, 0, 0) and not changes_after,
+                 f"@{cycle} phase {phase} isolated: outputs {after} next cycle, later {changes_after[:2]}")
+    for cycle, _, state, prot in log["Y"]:
+        following = [c for c, _ in rail.changes(cycle + 1, end)]
+        last = following[0] if following else end
+        for phase in range(phases):
+            if isolation[phase].at(cycle):
+                continue
+            before = outputs[phase].at(cycle - 1)
+            if prot == PROT_CROWBAR:
+                dead = cfg.at(cycle)["dead"]
+                settle = cycle + dead + 2
+                level = outputs[phase].at(settle)
+                if before[2]:
+                    check.ok(level == (0, 1, 1), f"@{cycle} crowbar: phase {phase} at {level} after "
+                             f"{dead + 2} cycles, expected low")
+                else:
+                    check.ok(level == (0, 0, 0), f"@{cycle} crowbar: phase {phase} enable raised ({level})")
+                highs = [c for c, v in outputs[phase].changes(cycle + 1, last) if v[0]]
+                check.ok(not highs, f"@{cycle} crowbar: phase {phase} high at {highs[:1]}")
+            elif state in (RAIL_OFF, RAIL_FAULT):
+                level = outputs[phase].at(cycle + 2)
+                check.ok(level[0] == 0 and level[1] == 0, f"@{cycle} rail state {state}: phase {phase} at {level}")
+                if state == RAIL_OFF:
+                    check.ok(outputs[phase].at(cycle + 2)[2] == 0 or states[phase].at(cycle + 2)[0] != PHASE_OFF,
+                             f"@{cycle} rail off: phase {phase} enable high")
+
+    if not log["O"]:
+        check.ok(False, "no output activity in the log")
+    print("pulses checked: " + ", ".join(f"{name} {count}" for name, count in pulses_checked.items()))
+    for _, name in markers[:-1]:
+        check.ok(pulses_checked[name] > 0 or name == "priority", f"segment {name}: no pulse could be checked")
+    print(f"{check.passed} passed, {check.failed} failed")
+    return 1 if check.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
