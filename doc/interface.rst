@@ -397,6 +397,11 @@ isolated. The active count ``N`` of a rail counts its waking and active phases.
   of one cycle are merged in one update.
 * A rail in soft start or run with no waking or active phase has no phase left, which is a rail
   fault in the same cycle.
+* ``PHASE_MIN`` or ``PHASE_MAX`` of 0 acts as 1, and a ``PHASE_MIN`` above ``PHASE_MAX`` acts as
+  ``PHASE_MAX``. When a commit lowers ``PHASE_MAX`` below ``N``, one phase is shed at each
+  boundary until ``N`` fits, with or without ``AUTO``.
+* A rail current that is both above the add level and below the shed level counts as above.
+* A shedding phase is taken back only when no unused healthy phase is left.
 
 Current path and sharing
 ------------------------
@@ -431,7 +436,8 @@ delivered an average since they became active, times ``recip`` of their number, 
 ``err = m - w``, the integrator ``q`` (8.4 counts with 8 more fraction bits) becomes
 ``clamp(q + KI * err, -BOUND << 8, BOUND << 8)`` and the trim is
 ``clamp(((KP * err) >>> 8) + (q >>> 8), -BOUND, BOUND)``. A phase that is added, shed or isolated
-has ``q`` and its trim cleared, and with sharing disabled every trim is zero.
+has ``q`` and its trim cleared, and with sharing disabled every trim is zero. A ``BOUND`` above
+2047 acts as 2047, and a lowered ``BOUND`` clamps ``q`` and the trim at once.
 
 Telemetry is not part of regulation and never changes a duty.
 

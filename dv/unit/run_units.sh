@@ -3,10 +3,11 @@
 set -u
 export PYTHONDONTWRITEBYTECODE=1
 
-if [ $# -ne 1 ]; then
-  echo "usage: $0 <build_dir>"
+if [ $# -lt 1 ] || [ $# -gt 2 ]; then
+  echo "usage: $0 <build_dir> [comp|dpwm]"
   exit 2
 fi
+only=${2:-all}
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 unit=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$unit/../.." && pwd)
@@ -41,7 +42,9 @@ record() {
 
 # Compensator
 mkdir -p "$build/comp"
-if ! python3 "$unit/comp/gen_comp_vectors.py" "$build/comp" > "$build/comp/vectors.log" 2>&1; then
+if [ "$only" = dpwm ]; then
+  :
+elif ! python3 "$unit/comp/gen_comp_vectors.py" "$build/comp" > "$build/comp/vectors.log" 2>&1; then
   echo "comp: vector generation failed, see $build/comp/vectors.log"
   failed=$((failed + 1))
 elif ! verilate comp nvr_comp_tb "$root/rtl/nvr_comp.sv" "$unit/comp/nvr_comp_tb.sv"; then
@@ -65,7 +68,9 @@ fi
 
 # Modulators
 mkdir -p "$build/dpwm"
-if ! verilate dpwm nvr_dpwm_tb "$root/rtl/nvr_dpwm.sv" "$unit/dpwm/nvr_dpwm_tb.sv"; then
+if [ "$only" = comp ]; then
+  :
+elif ! verilate dpwm nvr_dpwm_tb "$root/rtl/nvr_dpwm.sv" "$unit/dpwm/nvr_dpwm_tb.sv"; then
   echo "dpwm: build failed, see $build/dpwm/build.log"
   failed=$((failed + 1))
 else

@@ -1,0 +1,323 @@
+// Add, shed and restore decisions of one rail.
+// Each cycle we merge isolations, the debounced add or shed request and the restore rule into
+// one set of phase moves and the count that results. Isolated phases are taken out first, a
+// shed needs more than the minimum left after that, and a rail below its minimum takes the
+// lowest-indexed healthy unused phases at once, or takes back a shedding phase if none is left.
+module nvr_phase_rail
+  import nvr_pkg::*;
+#(
+    parameter int NUM_PHASES = 12
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the phase-management fields of the rail settings are used here
+    input  rail_cfg_t                    i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  rail_state_e                  i_rail_state,
+    input  prot_state_e                  i_prot_state,
+    input  logic                         i_current_valid,
+    input  logic signed [RAIL_CUR_W-1:0] i_current,
+    input  logic        [   COUNT_W-1:0] i_active_count,
+    input  logic        [NUM_PHASES-1:0] i_member,
+    input  logic        [NUM_PHASES-1:0] i_isolated,
+    input  logic        [NUM_PHASES-1:0] i_waking,
+    input  logic        [NUM_PHASES-1:0] i_active,
+    input  logic        [NUM_PHASES-1:0] i_shedding,
+    input  logic        [NUM_PHASES-1:0] i_phase_running,
+    input  logic        [NUM_PHASES-1:0] i_shed_done,
+    output logic        [NUM_PHASES-1:0] o_activate,
+    output logic        [NUM_PHASES-1:0] o_wake,
+    output logic        [NUM_PHASES-1:0] o_shed,
+    output logic                         o_clear,
+    output logic        [   COUNT_W-1:0] o_active_count_nxt,
+    output logic                         o_no_phase_nxt
+);
+
+  localparam int RANK_W = COUNT_W + 1;
+  localparam int LIMIT_W = LEVEL_W + COUNT_W;
+
+  localparam int WIDE = 2 * NUM_PHASES;
+  localparam int LEAVES = 1 << $clog2(WIDE);
+
+  // Balanced adder tree, so a count is a few short adds deep
+  function automatic logic [RANK_W-1:0] count_wide(input logic [WIDE-1:0] mask);
+    logic [LEAVES-1:0][RANK_W-1:0] node;
+    node = '0;
+    for (int i = 0; i < WIDE; i++) begin
+      node[i] = RANK_W'(mask[i]);
+    end
+    for (int span = 1; span < LEAVES; span = span * 2) begin
+      for (int i = 0; i < LEAVES; i = i + 2 * span) begin
+        node[i] = node[i] + node[i+span];
+      end
+    end
+    count_wide = node[0];
+  endfunction
+
+  function automatic logic [RANK_W-1:0] count_ones(input logic [NUM_PHASES-1:0] mask);
+    count_ones = count_wide(WIDE'(mask));
+  endfunction
+
+  function automatic logic [LIMIT_W-1:0] scale_level(input logic [COUNT_W-1:0] count,
+                                                     input logic [LEVEL_W-1:0] level);
+    scale_level = '0;
+    for (int b = 0; b < COUNT_W; b++) begin
+      if (count[b]) begin
+        scale_level = scale_level + (LIMIT_W'(level) << b);
+      end
+    end
+  endfunction
+
+  // Effective limits
+  logic [COUNT_W-1:0] max_count;
+  logic [COUNT_W-1:0] min_count;
+  logic [DEBOUNCE_W-1:0] debounce_count;
+
+  // A zero maximum or minimum acts as one, so a running rail always asks for a phase
+  assign max_count = (i_cfg.phase_max == '0) ? COUNT_W'(1) : i_cfg.phase_max;
+  assign min_count = (i_cfg.phase_min == '0) ? COUNT_W'(1) :
+                     (i_cfg.phase_min > max_count) ? max_count : i_cfg.phase_min;
+  assign debounce_count = (i_cfg.debounce == '0) ? DEBOUNCE_W'(1) : i_cfg.debounce;
+
+  // Rail condition
+  rail_state_e seen_state_r;
+  logic        rail_on;
+  logic        rail_drop;
+  logic        entry;
+  logic        regulate;
+  logic        auto_run;
+  logic        run_normal;
+
+  assign rail_on = (i_rail_state == RAIL_SOFT_START) || (i_rail_state == RAIL_RUN);
+  assign rail_drop = (i_rail_state == RAIL_OFF) || (i_prot_state == PROT_HICCUP) ||
+                     (i_prot_state == PROT_LATCHED);
+  assign entry = (i_rail_state == RAIL_SOFT_START) && (seen_state_r != RAIL_SOFT_START) &&
+                 !rail_drop;
+  assign regulate = rail_on && (i_prot_state == PROT_NORMAL) && !entry;
+  assign run_normal = (i_rail_state == RAIL_RUN) && (i_prot_state == PROT_NORMAL);
+  assign auto_run = run_normal && i_cfg.auto_phase;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_state_r <= RAIL_OFF;
+    end else begin
+      seen_state_r <= i_rail_state;
+    end
+  end
+
+  // Current against the levels
+  logic signed [RAIL_CUR_W-1:0] current_r;
+  logic                         current_valid_r;
+  logic        [   LIMIT_W-1:0] add_limit_r;
+  logic        [   LIMIT_W-1:0] shed_limit_r;
+  logic                         verdict_r;
+  logic                         above_r;
+  logic                         below_r;
+  logic        [   COUNT_W-1:0] count_less_one;
+
+  assign count_less_one = (i_active_count == '0) ? '0 : i_active_count - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      current_r       <= '0;
+      current_valid_r <= 1'b0;
+      add_limit_r     <= '0;
+      shed_limit_r    <= '0;
+      verdict_r       <= 1'b0;
+      above_r         <= 1'b0;
+      below_r         <= 1'b0;
+    end else begin
+      current_r <= i_current;
+      current_valid_r <= i_current_valid;
+      add_limit_r <= scale_level(i_active_count, i_cfg.add_level);
+      shed_limit_r <= scale_level(count_less_one, i_cfg.shed_level);
+      verdict_r <= current_valid_r;
+      above_r <= $signed({current_r[RAIL_CUR_W-1], current_r}) > $signed({1'b0, add_limit_r});
+      below_r <= $signed({current_r[RAIL_CUR_W-1], current_r}) < $signed({1'b0, shed_limit_r});
+    end
+  end
+
+  // Phase groups
+  logic [NUM_PHASES-1:0] healthy;
+  logic [NUM_PHASES-1:0] keep;
+  logic [NUM_PHASES-1:0] unused;
+  logic [NUM_PHASES-1:0] reclaim;
+  logic [NUM_PHASES-1:0] candidate;
+  logic [NUM_PHASES-1:0] shed_candidate;
+  logic [NUM_PHASES-1:0] shed_target;
+  logic [    RANK_W-1:0] healthy_count;
+  logic [    RANK_W-1:0] keep_count;
+
+  assign healthy = i_member & ~i_isolated;
+  assign keep = healthy & (i_waking | i_active);
+  assign unused = healthy & ~(i_waking | i_active | i_shedding);
+  assign reclaim = healthy & i_shedding;
+  assign candidate = unused | reclaim;
+  assign shed_candidate = healthy & i_active;
+  assign healthy_count = count_ones(healthy);
+  assign keep_count = count_ones(keep);
+
+  // Highest-indexed active phase
+  always_comb begin
+    shed_target = '0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (shed_candidate[p]) begin
+        shed_target = '0;
+        shed_target[p] = 1'b1;
+      end
+    end
+  end
+
+  // A candidate's fill rank is the count of present phases and of candidates ahead of it,
+  // compared directly with the minimum so that no subtract or second count sits between the
+  // isolation and the new state. Shedding phases are taken back only when no unused phase is
+  // left, which keeps every rank a count of two masks. A restore that needs both kinds takes the
+  // unused phases first and the shedding ones in the next cycle.
+  logic [NUM_PHASES-1:0]             fill_pool;
+  logic [NUM_PHASES-1:0][RANK_W-1:0] healthy_rank;
+  logic [NUM_PHASES-1:0][RANK_W-1:0] fill_rank;
+  logic [NUM_PHASES-1:0]             first_candidate;
+
+  assign fill_pool = (unused != '0) ? unused : reclaim;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      logic [NUM_PHASES-1:0] below;
+      below = (NUM_PHASES'(1) << p) - NUM_PHASES'(1);
+      healthy_rank[p] = count_ones(healthy & below);
+      fill_rank[p] = count_wide(WIDE'({fill_pool & below, keep}));
+      first_candidate[p] = fill_pool[p] && ((fill_pool & below) == '0);
+    end
+  end
+
+  // Debounce
+  logic [DEBOUNCE_W-1:0] add_hits_r;
+  logic [DEBOUNCE_W-1:0] shed_hits_r;
+  logic [DEBOUNCE_W-1:0] add_hits_nxt;
+  logic [DEBOUNCE_W-1:0] shed_hits_nxt;
+  logic [DEBOUNCE_W-1:0] add_hits_step;
+  logic [DEBOUNCE_W-1:0] shed_hits_step;
+  logic                  add_want;
+  logic                  shed_want;
+  logic                  limit_shed;
+
+  assign add_hits_step = !above_r ? '0 : (&add_hits_r) ? add_hits_r : add_hits_r + 1'b1;
+  assign shed_hits_step = !below_r ? '0 : (&shed_hits_r) ? shed_hits_r : shed_hits_r + 1'b1;
+
+  assign add_want = auto_run && verdict_r && above_r && (add_hits_step >= debounce_count) &&
+                    (keep_count < RANK_W'(max_count));
+  assign shed_want = auto_run && verdict_r && below_r && (shed_hits_step >= debounce_count) &&
+                     (keep_count > RANK_W'(min_count)) && !add_want;
+  assign limit_shed = run_normal && verdict_r && (keep_count > RANK_W'(max_count));
+
+  // Merge
+  logic restore;
+  logic adding;
+  logic do_shed;
+  logic moved;
+
+  assign restore = regulate && (keep_count < RANK_W'(min_count)) && (candidate != '0);
+  assign adding  = add_want && !restore && (candidate != '0);
+  assign do_shed = regulate && (shed_want || limit_shed) && (shed_target != '0);
+  assign moved   = restore || adding || do_shed;
+
+  always_comb begin
+    add_hits_nxt  = add_hits_r;
+    shed_hits_nxt = shed_hits_r;
+    if (!auto_run || moved) begin
+      add_hits_nxt  = '0;
+      shed_hits_nxt = '0;
+    end else if (verdict_r) begin
+      add_hits_nxt  = add_hits_step;
+      shed_hits_nxt = shed_hits_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_hits_r  <= '0;
+      shed_hits_r <= '0;
+    end else begin
+      add_hits_r  <= add_hits_nxt;
+      shed_hits_r <= shed_hits_nxt;
+    end
+  end
+
+  // Phase moves
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      logic chosen;
+      logic still_running;
+      chosen = fill_pool[p] && ((restore && (fill_rank[p] < RANK_W'(min_count))) ||
+                                (adding && first_candidate[p]));
+      still_running = reclaim[p] && i_phase_running[p] && !i_shed_done[p];
+      o_activate[p] = (entry && healthy[p] && (healthy_rank[p] < RANK_W'(max_count))) ||
+                      (chosen && still_running);
+      o_wake[p] = chosen && !still_running;
+      o_shed[p] = do_shed && shed_target[p];
+    end
+  end
+
+  assign o_clear = rail_drop || entry;
+
+  // Count after the update, a restore fills up to the minimum or to every phase of the pool
+  logic [RANK_W-1:0] count_nxt;
+  logic [RANK_W-1:0] fill_count;
+
+  assign fill_count = count_wide(WIDE'({fill_pool, keep}));
+
+  always_comb begin
+    if (rail_drop) begin
+      count_nxt = '0;
+    end else if (entry) begin
+      count_nxt = (healthy_count < RANK_W'(max_count)) ? healthy_count : RANK_W'(max_count);
+    end else if (restore) begin
+      count_nxt = (fill_count < RANK_W'(min_count)) ? fill_count : RANK_W'(min_count);
+    end else if (adding) begin
+      count_nxt = keep_count + 1'b1;
+    end else if (do_shed) begin
+      count_nxt = keep_count - 1'b1;
+    end else begin
+      count_nxt = keep_count;
+    end
+  end
+
+  assign o_active_count_nxt = COUNT_W'(count_nxt);
+  assign o_no_phase_nxt = rail_on && (count_nxt == '0);
+
+`ifndef SYNTHESIS
+  logic [RANK_W-1:0] moved_in;
+  assign moved_in = count_ones(o_activate | o_wake);
+
+  // Moves are exclusive
+  moves_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_activate & o_wake) == '0) && ((o_activate & o_shed) == '0) && ((o_wake & o_shed) == '0));
+
+  // Moves only touch healthy phases of this rail
+  moves_on_healthy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_activate | o_wake | o_shed) & ~healthy) == '0);
+
+  // The new count is what the moves make of the present set
+  count_follows_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !rail_drop && !entry |-> (count_nxt == keep_count + moved_in - RANK_W'(do_shed)));
+
+  // Shed and add never meet
+  shed_or_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(do_shed && (restore || adding)));
+
+  // A shed leaves at least the minimum
+  shed_keeps_minimum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    do_shed |-> (keep_count > RANK_W'(min_count)));
+
+  // Adds never pass the maximum
+  add_within_maximum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (restore || adding) |-> (count_nxt <= RANK_W'(max_count)));
+`endif
+
+endmodule
