@@ -91,9 +91,22 @@ def logic_lines(file_path):
             continue
         if not stripped or SKIP_LINE.match(text):
             continue
-        if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+        if mutate(text, random.Random(0))[0]:
             result.append(number)
     return result
+
+
+def mutate(text, rng):
+    """First operator of the fixed list that changes the line, at a random one of its matches."""
+    code = text.split("//", 1)[0]
+    for name, pattern, replacement in OPERATORS:
+        matches = [match for match in re.finditer(pattern, code)]
+        rng.shuffle(matches)
+        for match in matches:
+            new = text[: match.start()] + replacement + text[match.end():]
+            if new != text:
+                return name, new
+    return None, text
 
 
 def seed_stream(seed, path):
@@ -145,11 +158,7 @@ def draw(args):
         for pick in shuf_pick(sorted(pools[kind]), count, f"{args.seed}-{args.unit}-{kind}", scratch):
             file_name, number = pick.rsplit(":", 1)
             old = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
-            choices = [op for op in OPERATORS if re.search(op[1], old)]
-            name, pattern, replacement = rng.choice(choices)
-            matches = list(re.finditer(pattern, old))
-            match = rng.choice(matches)
-            new = old[: match.start()] + re.sub(pattern, replacement, match.group(0)) + old[match.end():]
+            name, new = mutate(old, rng)
             rows.append(
                 {
                     "id": f"M{next_id:02d}",
