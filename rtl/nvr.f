@@ -25,6 +25,7 @@ rtl/nvr_phase_slot.sv
 rtl/nvr_phase_rail.sv
 rtl/nvr_phase.sv
 rtl/nvr_dpwm_timebase.sv
+rtl/nvr_dpwm_geometry.sv
 rtl/nvr_dpwm_phase.sv
 rtl/nvr_dpwm.sv
 rtl/nvr_prot_phase.sv
