@@ -268,7 +268,8 @@ rail's on-time ``t`` plus its share trim ``s`` (both with four fraction bits):
 * dither: with a per-phase four-bit period index ``k``, ``w`` grows by one when
   ``bitrev4(k) < f``, so exactly ``f`` of every 16 consecutive periods are one count longer;
 * skip: if ``w`` is below ``SKIP`` the period has no pulse;
-* limits: otherwise ``w = min(max(w, MIN_ON), L - MIN_OFF)``.
+* limits: otherwise ``w = min(max(w, MIN_ON), L - MIN_OFF, 2 * (h - DEAD - 1))`` with ``h = L >> 1``, where the last
+  term lets the low side turn off for the rise inside the period.
 
 With ``h = L >> 1``, the high side turns on when ``c`` reaches ``h - ceil(w / 2)`` and off when ``c``
 reaches ``h + floor(w / 2)``, so a pulse is exactly ``w`` counts long. A new duty that arrives
@@ -286,7 +287,9 @@ edge. The rising edge, once the low side has turned off for it, is fixed. The hi
 pulse is never shorter than ``MIN_ON`` unless a fault forces the phase off or low, and the time
 from a falling edge to the next rising edge is never shorter than ``MIN_OFF``. Where the
 placement rule would give a shorter off-time (after a commit raises ``MIN_OFF``, say), the rise
-waits and the width is kept.
+waits and the width is kept. The one exception is a pulse at the largest width next to a period
+whose length differs during re-interleaving, which can come out 1 or 2 counts short so that
+``MIN_OFF`` holds.
 
 In a skipped period the phase holds low, or off when the rail's ``DIODE_EMU`` bit is set.
 
@@ -305,8 +308,9 @@ changes, with one pulse in every period.
 A change of ``P`` committed at a boundary does not end any phase's period early. A phase that is
 inside a period with the old ``P`` at the boundary finishes that period with the old length and
 the last on-time it had before the boundary, and takes the new ``P`` and the new on-time at its
-own next period start. A period that starts in the commit cycle itself still counts as an old
-one, because the on-time for the new ``P`` is ready two cycles after the commit. From there it
+own next period start. The commit is seen in the cycle after the boundary, so the period that
+starts at the boundary itself (slot 0) has not begun its pulse yet and runs with the new ``P`` and
+the new on-time. From there it
 moves to its new offset by the rule above. A second commit
 that changes ``P`` waits until every phase of the rail has started a period with the present
 ``P``.

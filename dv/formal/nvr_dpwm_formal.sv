@@ -1,0 +1,179 @@
+// Formal harness for nvr_dpwm at one rail and two phases.
+// Every input is free, settings included, and may change in any cycle. The checks count lengths
+// from the outputs themselves and compare them with the settings of the cycle that decided the
+// edge, so they do not lean on the modulator's own counters.
+module nvr_dpwm_formal
+  import nvr_pkg::*;
+#(
+    parameter int NUM_RAILS  = 1,
+    parameter int NUM_PHASES = 2
+) (
+    input logic                                        i_clk,
+    input logic                                        i_rst_n,
+    input rail_cfg_t    [ NUM_RAILS-1:0]               i_rail_cfg,
+    input logic         [ NUM_RAILS-1:0]               i_commit,
+    input rail_state_e  [ NUM_RAILS-1:0]               i_rail_state,
+    input prot_state_e  [ NUM_RAILS-1:0]               i_prot_state,
+    input logic         [NUM_PHASES-1:0]               i_phase_rail,
+    input logic         [ NUM_RAILS-1:0][ONTIME_W-1:0] i_ontime,
+    input logic signed  [NUM_PHASES-1:0][  TRIM_W-1:0] i_share_trim,
+    input phase_state_e [NUM_PHASES-1:0]               i_phase_state,
+    input logic         [NUM_PHASES-1:0][PERIOD_W-1:0] i_phase_offset,
+    input logic         [NUM_PHASES-1:0]               i_isolated,
+    input logic         [NUM_PHASES-1:0]               i_oc_cut
+);
+
+  localparam int LENGTH_W = 10;
+  localparam logic [LENGTH_W-1:0] LENGTH_MAX = '1;
+
+  // Unit outputs that none of these proofs looks at
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ NUM_RAILS-1:0]               boundary;
+  logic [ NUM_RAILS-1:0][PERIOD_W-1:0] master_count;
+  logic [ NUM_RAILS-1:0]               period_settled;
+  logic [NUM_PHASES-1:0]               phase_start;
+  logic [NUM_PHASES-1:0]               phase_skipped;
+  logic [NUM_PHASES-1:0]               phase_rise;
+  logic [NUM_PHASES-1:0]               phase_fall;
+  logic [NUM_PHASES-1:0]               phase_high;
+  logic [NUM_PHASES-1:0]               phase_blank;
+  logic [NUM_PHASES-1:0]               phase_running;
+  logic [NUM_PHASES-1:0]               shed_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PHASES-1:0]               pwm_high;
+  logic [NUM_PHASES-1:0]               pwm_low;
+  logic [NUM_PHASES-1:0]               stage_en;
+
+  nvr_dpwm #(
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_PHASES(NUM_PHASES)
+  ) u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rail_cfg      (i_rail_cfg),
+      .i_commit        (i_commit),
+      .i_rail_state    (i_rail_state),
+      .i_prot_state    (i_prot_state),
+      .i_phase_rail    (i_phase_rail),
+      .i_ontime        (i_ontime),
+      .i_share_trim    (i_share_trim),
+      .i_phase_state   (i_phase_state),
+      .i_phase_offset  (i_phase_offset),
+      .i_isolated      (i_isolated),
+      .i_oc_cut        (i_oc_cut),
+      .o_boundary      (boundary),
+      .o_master_count  (master_count),
+      .o_period_settled(period_settled),
+      .o_phase_start   (phase_start),
+      .o_phase_skipped (phase_skipped),
+      .o_phase_rise    (phase_rise),
+      .o_phase_fall    (phase_fall),
+      .o_phase_high    (phase_high),
+      .o_phase_blank   (phase_blank),
+      .o_phase_running (phase_running),
+      .o_shed_done     (shed_done),
+      .o_pwm_high      (pwm_high),
+      .o_pwm_low       (pwm_low),
+      .o_stage_en      (stage_en)
+  );
+
+  // Reset in the first cycle, checks from the cycle after. The solver starts from any state, so
+  // these two harness flags need initial values.
+  /* verilator lint_off PROCASSINIT */
+  logic first_r = 1'b1;
+  logic checking_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    if (!i_rst_n) begin
+      checking_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (first_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // Settings of the deciding cycle
+  logic [TIMING_W-1:0] min_on_r;
+  logic [TIMING_W-1:0] min_off_r;
+  logic [  DEAD_W-1:0] dead_r;
+
+  always_ff @(posedge i_clk) begin
+    min_on_r  <= i_rail_cfg[0].min_on;
+    min_off_r <= i_rail_cfg[0].min_off;
+    dead_r    <= i_rail_cfg[0].dead_time;
+  end
+
+  for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_phase
+    logic                high_r;
+    logic                low_r;
+    logic                forced_r;
+    logic                isolated_r;
+    logic [LENGTH_W-1:0] high_length_r;
+    logic [LENGTH_W-1:0] high_gap_r;
+    logic [LENGTH_W-1:0] low_gap_r;
+    logic                rise;
+    logic                fall;
+    logic                low_on;
+
+    // Lengths seen at the outputs
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        high_length_r <= '0;
+        high_gap_r    <= LENGTH_MAX;
+        low_gap_r     <= LENGTH_MAX;
+      end else begin
+        high_length_r <= !pwm_high[phase] ? '0 :
+                         (high_length_r == LENGTH_MAX) ? LENGTH_MAX : high_length_r + 1'b1;
+        high_gap_r    <= pwm_high[phase] ? '0 :
+                         (high_gap_r == LENGTH_MAX) ? LENGTH_MAX : high_gap_r + 1'b1;
+        low_gap_r     <= pwm_low[phase] ? '0 :
+                         (low_gap_r == LENGTH_MAX) ? LENGTH_MAX : low_gap_r + 1'b1;
+      end
+      high_r <= pwm_high[phase];
+      low_r <= pwm_low[phase];
+      isolated_r <= i_isolated[phase] || (i_phase_state[phase] == PHASE_ISOLATED);
+      forced_r   <= !i_rst_n || i_oc_cut[phase] || i_isolated[phase] ||
+                    !((i_phase_state[phase] == PHASE_ACTIVE) ||
+                      (i_phase_state[phase] == PHASE_SHED)) ||
+                    !((i_rail_state[0] == RAIL_SOFT_START) || (i_rail_state[0] == RAIL_RUN)) ||
+                    (i_prot_state[0] != PROT_NORMAL);
+    end
+
+    assign rise   = pwm_high[phase] && !high_r;
+    assign fall   = !pwm_high[phase] && high_r;
+    assign low_on = pwm_low[phase] && !low_r;
+
+    // Never high and low together
+    a_no_overlap :
+    assert property (@(posedge i_clk) !checking_r || !(pwm_high[phase] && pwm_low[phase]));
+
+    // Dead time from low to high and from high to low
+    a_dead_rise :
+    assert property (@(posedge i_clk) !checking_r || !rise || (low_gap_r >= LENGTH_W'(dead_r)));
+    a_dead_fall :
+    assert property (@(posedge i_clk) !checking_r || !low_on || (high_gap_r >= LENGTH_W'(dead_r)));
+
+    // Minimum on-time unless forced, minimum off-time always
+    a_min_on :
+    assert property (@(posedge i_clk) !checking_r || forced_r || !fall ||
+                     (high_length_r >= LENGTH_W'(min_on_r)));
+    a_min_off :
+    assert property (@(posedge i_clk) !checking_r || !rise || (high_gap_r >= LENGTH_W'(min_off_r)));
+
+    // An isolated phase is off with its enable low from the next cycle
+    a_isolated_off :
+    assert property (@(posedge i_clk) !checking_r || !isolated_r ||
+                     (!pwm_high[phase] && !pwm_low[phase] && !stage_en[phase]));
+
+    // Outputs never drive without the enable
+    a_enable :
+    assert property (@(posedge i_clk) !checking_r || stage_en[phase] ||
+                     (!pwm_high[phase] && !pwm_low[phase]));
+  end
+
+endmodule
