@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+"""Build the Neckar-VR top-level testbench and run its tests."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import subprocess
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+CASES = DV / "tests" / "cases"
+COEF_FILE = CASES / "coef_default.txt"
+SEED = 1
+
+BUILDS = {
+    "large": (2, 12),
+    "small": (1, 4),
+}
+
+
+@dataclass
+class Test:
+    name: str
+    builds: tuple = ("large",)
+    model: bool = False
+    max_cycles: int = 1_500_000
+    plusargs: list = field(default_factory=list)
+    pair: tuple = ()
+    bench: str = ""
+
+
+# Every top-level test, in the order they run
+TESTS = [
+    Test("soft_start_regulates", ("large", "small"), model=True),
+    Test("load_steps_and_slew", ("large", "small"), model=True),
+    Test("duty_clamp_windup", model=True),
+    Test("freq_change_n4", model=True),
+    Test("freq_change_n12", model=True),
+    Test("bank_swap_coef_writes", model=True),
+    Test("rail_isolation_busy", model=True),
+    Test("rail_isolation_idle", model=True),
+    Test("rail_isolation_bit_exact", pair=("rail_isolation_busy", "rail_isolation_idle")),
+    Test("all_phases_regulate", ("large", "small"), model=True),
+    Test("register_reset_values", ("large", "small"), model=True),
+    Test("register_access_types", ("large", "small"), model=True),
+    Test("refused_accesses", ("large", "small"), model=True),
+    Test("apb_back_to_back", ("large", "small"), model=True),
+    Test("reset_alone", ("large", "small"), model=True),
+    Test("reset_mid_traffic", ("large", "small"), model=True),
+    Test("sharing_400k", max_cycles=2_500_000),
+    Test("sharing_1m"),
+    Test("sharing_2m"),
+    Test("shedding_ramp", model=True),
+    Test("shed_during_slew", model=True),
+    Test("phase_loss_stage_fault", model=True),
+    Test("phase_loss_dead_phase", model=True),
+    Test("shed_and_isolate_same_cycle", model=True),
+    Test("hiccup_only_phase_isolated", model=True),
+    Test("slew_across_window", model=True),
+    Test("stage_fault_then_ov", model=True),
+    Test("iadc_saturation_load_release", model=True),
+    Test("fault_log_burst", model=True),
+    Test("last_phase_fault_replaced", model=True),
+    Test("slew_down_light_load_no_ov", model=True),
+    Test("dead_phase_code_zero", model=True),
+    Test("ov_crowbar_until_release", model=True),
+]
+
+
+def replay_tests():
+    """Use case 4, one open-loop replay per recorded sequence."""
+    tests = []
+    for path in sorted(CASES.glob("*.txt")):
+        if any(line.startswith("v ") for line in path.read_text().splitlines()):
+            tests.append(Test(f"replay_{path.stem}", model=True, bench="replay_case", plusargs=[f"+CASE={path}"]))
+    return tests
+
+
+TESTS += replay_tests()
+
+
+def sources():
+    """Packages first, then the design file list, then the testbench."""
+    rtl = ROOT / "rtl"
+    listed = []
+    for line in (rtl / "nvr.f").read_text().split():
+        if line.endswith(".sv"):
+            listed.append(ROOT / line)
+    packages = [rtl / "nvr_pkg.sv"] + sorted(p for p in rtl.glob("*_pkg.sv") if p.name != "nvr_pkg.sv")
+    design = [p for p in listed if p not in packages]
+    bench = [DV / "tb" / "nvr_tb_pkg.sv"] + sorted(p for p in (DV / "tb").glob("nvr_tb_*.sv") if p.name != "nvr_tb_pkg.sv")
+    bench.append(DV / "tb" / "nvr_tb.sv")
+    return packages + design + bench
+
+
+def build(build_dir, name, jobs):
+    rails, phases = BUILDS[name]
+    obj = build_dir / name
+    obj.mkdir(parents=True, exist_ok=True)
+    command = [
+        "verilator", "--binary", "--timing", "--assert", "-O2",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        f"-GNUM_RAILS={rails}", f"-GNUM_PHASES={phases}",
+        "--top-module", "nvr_tb", "-Mdir", str(obj), "-o", "nvr_tb",
+        "--output-split", "20000", "-j", str(jobs),
+        "-CFLAGS", "-O1",
+        f"-I{ROOT / 'rtl'}", f"-I{DV / 'tb'}", f"-I{DV / 'tests'}", "-y", str(ROOT / "rtl"),
+    ] + [str(p) for p in sources()]
+    log = obj / "build.log"
+    with open(log, "w") as handle:
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        print(f"build {name} failed, see {log}")
+        print(log.read_text()[-3000:])
+        return None
+    return obj / "nvr_tb"
+
+
+def run_one(binary, build_dir, build_name, test):
+    rails, phases = BUILDS[build_name]
+    tag = f"{test.name}.{build_name}"
+    out = build_dir / "runs"
+    out.mkdir(exist_ok=True)
+    trace = out / f"{tag}.trace"
+    log = out / f"{tag}.log"
+    command = [
+        str(binary), f"+TEST={test.bench or test.name}", f"+TRACE={trace}", f"+COEF={COEF_FILE}",
+        f"+CASES={CASES}", f"+MAX_CYCLES={test.max_cycles}", f"+verilator+seed+{SEED}",
+    ] + test.plusargs
+    with open(log, "w") as handle:
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=out)
+    text = log.read_text()
+    passed = result.returncode == 0 and f"TEST {test.bench or test.name} PASSED" in text
+    notes = [line for line in text.splitlines() if line.startswith(("ERROR", "%Error", "TEST", "rail"))][:12]
+
+    if passed and test.model:
+        compare = subprocess.run(
+            [sys.executable, str(DV / "model" / "compare.py"), str(trace), "--rails", str(rails),
+             "--phases", str(phases)],
+            capture_output=True, text=True, cwd=DV / "model")
+        (out / f"{tag}.model.log").write_text(compare.stdout + compare.stderr)
+        if compare.returncode != 0:
+            passed = False
+            notes += ["model: " + line for line in (compare.stdout + compare.stderr).splitlines()[:12]]
+    return tag, passed, notes
+
+
+def rail0_lines(path, phases):
+    """Trace lines of rail 0 and its phases, with the last cycle seen."""
+    rail0_phases = set(range(phases // 2))
+    lines = []
+    last = 0
+    for line in Path(path).read_text().splitlines():
+        fields = line.split()
+        kind = fields[0]
+        cycle = int(fields[1])
+        last = max(last, cycle)
+        if kind in "VEIDCSN" and int(fields[2]) == 0:
+            lines.append((cycle, line))
+        elif kind in "PG" and int(fields[2]) in rail0_phases:
+            lines.append((cycle, line))
+    return lines, last
+
+
+def run_pair(build_dir, build_name, test):
+    """Rail 0 must be bit-identical whatever rail 1 does."""
+    tag = f"{test.name}.{build_name}"
+    phases = BUILDS[build_name][1]
+    traces = [build_dir / "runs" / f"{name}.{build_name}.trace" for name in test.pair]
+    if not all(path.exists() for path in traces):
+        return tag, False, ["missing trace of " + " or ".join(test.pair)]
+    (busy, busy_end), (idle, idle_end) = (rail0_lines(path, phases) for path in traces)
+    end = min(busy_end, idle_end)
+    busy = [line for cycle, line in busy if cycle <= end]
+    idle = [line for cycle, line in idle if cycle <= end]
+    if busy == idle:
+        return tag, True, [f"{len(busy)} rail-0 lines identical up to cycle {end}"]
+    for index, (first, second) in enumerate(zip(busy, idle)):
+        if first != second:
+            return tag, False, [f"first difference at line {index}: '{first}' against '{second}'"]
+    return tag, False, [f"{len(busy)} against {len(idle)} rail-0 lines"]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build_dir", type=Path)
+    parser.add_argument("--build", choices=sorted(BUILDS), action="append")
+    parser.add_argument("filter", nargs="*", help="shell patterns on test names")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_intermixed_args()
+
+    builds = args.build or list(BUILDS)
+    selected = [t for t in TESTS if not args.filter or any(fnmatch.fnmatch(t.name, f) for f in args.filter)]
+    # A pair needs both of its runs
+    names = {t.name for t in selected}
+    for test in list(selected):
+        for part in test.pair:
+            if part not in names:
+                selected.insert(0, next(t for t in TESTS if t.name == part))
+                names.add(part)
+    if args.list:
+        for test in selected:
+            print(test.name, ",".join(test.builds))
+        return 0
+
+    if not COEF_FILE.exists():
+        print(f"missing {COEF_FILE.relative_to(ROOT)}")
+        print("0 passed, 1 failed")
+        return 1
+
+    args.build_dir.mkdir(parents=True, exist_ok=True)
+    results = []
+    for build_name in builds:
+        tests = [t for t in selected if build_name in t.builds]
+        if not tests:
+            continue
+        binary = build(args.build_dir.resolve(), build_name, args.jobs)
+        if binary is None:
+            results += [(f"{t.name}.{build_name}", False, ["build failed"]) for t in tests]
+            continue
+        singles = [t for t in tests if not t.pair]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run_one, binary, args.build_dir.resolve(), build_name, t) for t in singles]
+            for future in concurrent.futures.as_completed(futures):
+                tag, passed, notes = future.result()
+                results.append((tag, passed, notes))
+                print(f"{'PASS' if passed else 'FAIL'} {tag}", flush=True)
+                if not passed:
+                    for note in notes:
+                        print(f"    {note}")
+        for test in tests:
+            if test.pair:
+                tag, passed, notes = run_pair(args.build_dir.resolve(), build_name, test)
+                results.append((tag, passed, notes))
+                print(f"{'PASS' if passed else 'FAIL'} {tag}")
+                for note in notes:
+                    print(f"    {note}")
+
+    passed = sum(1 for _, ok, _ in results if ok)
+    failed = len(results) - passed
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

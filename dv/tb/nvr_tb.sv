@@ -1,0 +1,394 @@
+// Neckar-VR top-level testbench
+`timescale 1ps / 1ps
+
+module nvr_tb
+  import nvr_pkg::*;
+  import nvr_tb_pkg::*;
+#(
+  parameter int NUM_RAILS = 2,
+  parameter int NUM_PHASES = 12
+) ();
+
+  localparam int HALF_PERIOD = 833;
+  localparam int RAIL_WORDS = 26;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // APB
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic pready;
+  logic pslverr;
+  logic [31:0] prdata;
+
+  // Sense and stage ports
+  logic [NUM_RAILS-1:0] vadc_start;
+  logic [NUM_RAILS-1:0] vadc_valid;
+  logic [NUM_RAILS-1:0][11:0] vadc_data;
+  logic [NUM_PHASES-1:0] iadc_valid;
+  logic [NUM_PHASES-1:0][9:0] iadc_data;
+  logic [NUM_PHASES-1:0] pwm_high;
+  logic [NUM_PHASES-1:0] pwm_low;
+  logic [NUM_PHASES-1:0] stage_en;
+  logic [NUM_PHASES-1:0] stage_fault;
+  logic irq;
+  logic [NUM_RAILS-1:0] duty_valid;
+  logic [NUM_RAILS-1:0][15:0] duty;
+
+  nvr_top #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+  ) dut (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_psel       (psel),
+    .i_penable    (penable),
+    .i_pwrite     (pwrite),
+    .i_paddr      (paddr),
+    .i_pwdata     (pwdata),
+    .i_pstrb      (pstrb),
+    .i_pprot      (pprot),
+    .o_pready     (pready),
+    .o_pslverr    (pslverr),
+    .o_prdata     (prdata),
+    .o_vadc_start (vadc_start),
+    .i_vadc_valid (vadc_valid),
+    .i_vadc_data  (vadc_data),
+    .i_iadc_valid (iadc_valid),
+    .i_iadc_data  (iadc_data),
+    .o_pwm_high   (pwm_high),
+    .o_pwm_low    (pwm_low),
+    .o_stage_en   (stage_en),
+    .i_stage_fault(stage_fault),
+    .o_irq        (irq),
+    .o_duty_valid (duty_valid),
+    .o_duty       (duty)
+  );
+
+  // Phase-to-rail map as programmed
+  logic [NUM_PHASES-1:0] map_rail = '0;
+
+  // Plant and ADC models
+  nvr_tb_plant #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+  ) u_plant (
+    .i_clk        (clk),
+    .i_pwm_high   (pwm_high),
+    .i_pwm_low    (pwm_low),
+    .i_stage_en   (stage_en),
+    .i_phase_rail (map_rail),
+    .o_stage_fault(stage_fault)
+  );
+
+  // ADC settings from the tests
+  int vadc_latency[NUM_RAILS];
+  logic vadc_answer[NUM_RAILS];
+  logic vadc_external[NUM_RAILS];
+  logic vadc_inject_valid[NUM_RAILS];
+  logic [11:0] vadc_inject_code[NUM_RAILS];
+  int iadc_interval[NUM_PHASES];
+  int iadc_latency[NUM_PHASES];
+  int iadc_forced[NUM_PHASES];
+  int iadc_zero[NUM_PHASES];
+  logic iadc_silent[NUM_PHASES];
+
+  initial begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      vadc_latency[r] = 20;
+      vadc_answer[r] = 1'b1;
+      vadc_external[r] = 1'b0;
+      vadc_inject_valid[r] = 1'b0;
+      vadc_inject_code[r] = '0;
+    end
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      iadc_interval[p] = 12;
+      iadc_latency[p] = 0;
+      iadc_forced[p] = -1;
+      iadc_zero[p] = IADC_ZERO;
+      iadc_silent[p] = 1'b0;
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_vadc
+    real volts;
+    always_comb volts = u_plant.vout[r];
+    nvr_tb_vadc u_vadc (
+      .i_clk         (clk),
+      .i_start       (vadc_start[r]),
+      .i_volts       (volts),
+      .i_latency     (vadc_latency[r]),
+      .i_answer      (vadc_answer[r]),
+      .i_external    (vadc_external[r]),
+      .i_inject_valid(vadc_inject_valid[r]),
+      .i_inject_code (vadc_inject_code[r]),
+      .o_valid       (vadc_valid[r]),
+      .o_data        (vadc_data[r])
+    );
+  end
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_iadc
+    real amps;
+    always_comb amps = u_plant.current[p];
+    nvr_tb_iadc #(
+      .PHASE(p)
+    ) u_iadc (
+      .i_clk     (clk),
+      .i_amps    (amps),
+      .i_interval(iadc_interval[p]),
+      .i_latency (iadc_latency[p]),
+      .i_forced  (iadc_forced[p]),
+      .i_zero    (iadc_zero[p]),
+      .i_silent  (iadc_silent[p]),
+      .o_valid   (iadc_valid[p]),
+      .o_data    (iadc_data[p])
+    );
+  end
+
+  // Register mirror, shadow and active copies of each rail block
+  int shadow[NUM_RAILS][RAIL_WORDS];
+  int active[NUM_RAILS][RAIL_WORDS];
+
+  function automatic int reset_word(input int index);
+    case (index)
+      RREG_PERIOD / 4: return PERIOD_RESET;
+      RREG_DUTY_LIMIT / 4: return RST_DUTY_LIMIT;
+      RREG_OV / 4: return RST_OV;
+      RREG_PWM_TIMING / 4: return RST_PWM_TIMING;
+      RREG_PHASE_CTRL / 4: return RST_PHASE_CTRL;
+      RREG_VTRIM / 4: return RST_VTRIM;
+      RREG_VADC_TIMEOUT / 4: return RST_VADC_TIMEOUT;
+      RREG_HICCUP / 4: return RST_HICCUP;
+      RREG_TELEM_CFG / 4: return RST_TELEM_CFG;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void mirror_reset();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      for (int k = 0; k < RAIL_WORDS; k++) begin
+        shadow[r][k] = reset_word(k);
+        active[r][k] = reset_word(k);
+      end
+    end
+    map_rail = '0;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (rst_n && dut.commit[r]) active[r] = shadow[r];
+    end
+  end
+
+  // Active settings seen by the monitors
+  int mon_period[NUM_RAILS];
+  int mon_dead[NUM_RAILS];
+  int mon_min_on[NUM_RAILS];
+  int mon_min_off[NUM_RAILS];
+  int mon_skip[NUM_RAILS];
+  int mon_bound[NUM_RAILS];
+
+  // New settings count from the commit cycle itself
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      int timing;
+      int share;
+      timing = dut.commit[r] ? shadow[r][RREG_PWM_TIMING/4] : active[r][RREG_PWM_TIMING/4];
+      share = dut.commit[r] ? shadow[r][RREG_SHARE/4] : active[r][RREG_SHARE/4];
+      mon_period[r] = (dut.commit[r] ? shadow[r][RREG_PERIOD/4] : active[r][RREG_PERIOD/4]) & 32'h7FF;
+      mon_min_on[r] = timing & 32'hFF;
+      mon_min_off[r] = (timing >> 8) & 32'hFF;
+      mon_dead[r] = (timing >> 16) & 32'h3F;
+      mon_skip[r] = (timing >> 24) & 32'hFF;
+      mon_bound[r] = ((share >> 28) & 1) != 0 ? (((share >> 16) & 32'hFFF) + 15) / 16 : 0;
+    end
+  end
+
+  // Port monitors
+  logic mon_check_missing[NUM_PHASES];
+  logic mon_check_width[NUM_PHASES];
+  int mon_min_gap[NUM_PHASES];
+  int mon_max_gap[NUM_PHASES];
+  int pwm_errors[NUM_PHASES];
+  int pulse_count[NUM_PHASES];
+  int latency_errors[NUM_RAILS];
+  int latency_worst[NUM_RAILS];
+
+  initial begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      mon_check_missing[p] = 1'b0;
+      mon_check_width[p] = 1'b0;
+      mon_min_gap[p] = 0;
+      mon_max_gap[p] = 0;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_pwm_mon
+    int rail;
+    logic exempt;
+    always_comb begin
+      rail = (NUM_RAILS > 1) ? int'(map_rail[p]) : 0;
+      exempt = dut.isolated[p] || dut.oc_cut[p] || (dut.prot_state[rail] != PROT_NORMAL) ||
+               ((dut.rail_state[rail] != RAIL_SOFT_START) && (dut.rail_state[rail] != RAIL_RUN));
+    end
+    nvr_tb_pwm_monitor #(
+      .PHASE(p)
+    ) u_mon (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_high         (pwm_high[p]),
+      .i_low          (pwm_low[p]),
+      .i_stage_en     (stage_en[p]),
+      .i_phase_start  (dut.phase_start[p]),
+      .i_phase_skipped(dut.phase_skipped[p]),
+      .i_exempt       (exempt),
+      .i_duty_valid   (duty_valid[rail]),
+      .i_duty         (duty[rail]),
+      .i_period       (mon_period[rail]),
+      .i_dead_time    (mon_dead[rail]),
+      .i_min_on       (mon_min_on[rail]),
+      .i_min_off      (mon_min_off[rail]),
+      .i_skip         (mon_skip[rail]),
+      .i_trim_bound   (mon_bound[rail]),
+      .i_check_missing(mon_check_missing[p]),
+      .i_check_width  (mon_check_width[p]),
+      .i_min_rise_gap (mon_min_gap[p]),
+      .i_max_rise_gap (mon_max_gap[p]),
+      .o_errors       (pwm_errors[p]),
+      .o_pulses       (pulse_count[p])
+    );
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_latency
+    nvr_tb_latency_monitor #(
+      .RAIL(r)
+    ) u_mon (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_vadc_valid(vadc_valid[r]),
+      .i_rail_state(dut.rail_state[r]),
+      .i_duty_valid(duty_valid[r]),
+      .o_errors    (latency_errors[r]),
+      .o_worst     (latency_worst[r])
+    );
+  end
+
+  // Trace for the reference model
+  nvr_tb_trace #(
+    .NUM_RAILS (NUM_RAILS),
+    .NUM_PHASES(NUM_PHASES)
+  ) u_trace (
+    .i_clk               (clk),
+    .i_rst_n             (rst_n),
+    .i_psel              (psel),
+    .i_penable           (penable),
+    .i_pwrite            (pwrite),
+    .i_paddr             (paddr),
+    .i_pwdata            (pwdata),
+    .i_pstrb             (pstrb),
+    .i_pready            (pready),
+    .i_pslverr           (pslverr),
+    .i_prdata            (prdata),
+    .i_vadc_valid        (vadc_valid),
+    .i_vadc_data         (vadc_data),
+    .i_vsample_valid     (dut.vsample_valid),
+    .i_vsample           (dut.vsample),
+    .i_target            (dut.target),
+    .i_rail_current_valid(dut.rail_current_valid),
+    .i_rail_current      (dut.rail_current),
+    .i_duty_valid        (duty_valid),
+    .i_duty              (duty),
+    .i_commit            (dut.commit),
+    .i_rail_state        (dut.rail_state),
+    .i_active_count      (dut.active_count),
+    .i_pwm_high          (pwm_high),
+    .i_pwm_low           (pwm_low),
+    .i_stage_en          (stage_en),
+    .i_stage_fault       (stage_fault)
+  );
+
+  // Outputs while reset is asserted
+  int errors = 0;
+  int reset_edges = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reset_edges <= 0;
+    end else begin
+      reset_edges <= reset_edges + 1;
+      if (reset_edges > 0 && (pwm_high != '0 || pwm_low != '0 || stage_en != '0 || vadc_start != '0 ||
+                              duty_valid != '0 || irq || pready || pslverr)) begin
+        errors++;
+        $display("ERROR reset: outputs active in reset, high %h low %h en %h start %b duty %b irq %b ready %b err %b",
+                 pwm_high, pwm_low, stage_en, vadc_start, duty_valid, irq, pready, pslverr);
+      end
+    end
+  end
+
+  // Output-voltage window of the plant
+  logic window_on[NUM_RAILS];
+  real window_low[NUM_RAILS];
+  real window_high[NUM_RAILS];
+  real vout_min[NUM_RAILS];
+  real vout_max[NUM_RAILS];
+  int window_errors = 0;
+  initial for (int r = 0; r < NUM_RAILS; r++) window_on[r] = 1'b0;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (window_on[r]) begin
+        real volts;
+        volts = u_plant.vout[r];
+        if (volts < vout_min[r]) vout_min[r] = volts;
+        if (volts > vout_max[r]) vout_max[r] = volts;
+        if (volts < window_low[r] || volts > window_high[r]) begin
+          window_errors++;
+          if (window_errors <= 10)
+            $display("ERROR window rail %0d: %0.4f V outside %0.4f to %0.4f V at %0t", r, volts, window_low[r],
+                     window_high[r], $time);
+          if (window_errors > 10) window_on[r] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Test library
+  `include "nvr_tb_tasks.svh"
+  `include "nvr_tests_loop.svh"
+  `include "nvr_tests_regs.svh"
+  `include "nvr_tests_phase.svh"
+  `include "nvr_tests_prot.svh"
+  `include "nvr_tests.svh"
+
+  initial begin
+    string name;
+    mirror_reset();
+    if (!$value$plusargs("TEST=%s", name)) name = "";
+    test_name = name;
+    load_coefficients();
+    $display("TEST %s start", name);
+    #1;
+    if (!test_started) begin
+      check(0, $sformatf("unknown test '%s'", name));
+      finish_test();
+    end
+  end
+
+  // Watchdog
+  initial begin
+    longint limit;
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 2000000;
+    repeat (limit) @(posedge clk);
+    errors++;
+    $display("ERROR watchdog: test still running after %0d cycles", limit);
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,353 @@
+// Testbench tasks shared by the tests, included in nvr_tb
+
+string test_name;
+int coef_set[NUM_COEFS];
+int coef_dmin = 0;
+int coef_dmax = 32'hE000;
+
+// Checks
+
+function automatic void check(input logic condition, input string message);
+  if (!condition) begin
+    errors++;
+    if (errors <= 40) $display("ERROR %s: %s (cycle %0d)", test_name, message, u_trace.cycle);
+  end
+endfunction
+
+task automatic cycles(input int count);
+  repeat (count) @(posedge clk);
+endtask
+
+// The trace runs on a little so the model sees the duties of the last samples
+task automatic finish_test();
+  int total;
+  cycles(100);
+  total = errors + window_errors + u_plant.shoot_through_errors;
+  for (int p = 0; p < NUM_PHASES; p++) total += pwm_errors[p];
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    total += latency_errors[r];
+    $display("rail %0d worst sense-to-duty latency %0d cycles", r, latency_worst[r]);
+  end
+  u_trace.close();
+  if (total == 0) $display("TEST %s PASSED", test_name);
+  else $display("TEST %s FAILED with %0d errors", test_name, total);
+  $finish;
+endtask
+
+// Coefficient set from +COEF, lines of name and value
+
+task automatic load_coefficients();
+  string path;
+  string name;
+  int fd;
+  int value;
+  int found;
+  string line;
+  for (int k = 0; k < NUM_COEFS; k++) coef_set[k] = 0;
+  if (!$value$plusargs("COEF=%s", path)) begin
+    check(0, "no coefficient file given with +COEF");
+    return;
+  end
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    check(0, $sformatf("cannot open %s", path));
+    return;
+  end
+  found = 0;
+  while (!$feof(fd)) begin
+    if ($fgets(line, fd) == 0) break;
+    if (line.len() == 0 || line[0] == "#") continue;
+    if ($sscanf(line, "%s %d", name, value) != 2) continue;
+    case (name)
+      "b0": coef_set[COEF_B0] = value;
+      "b1": coef_set[COEF_B1] = value;
+      "b2": coef_set[COEF_B2] = value;
+      "b3": coef_set[COEF_B3] = value;
+      "a1": coef_set[COEF_A1] = value;
+      "a2": coef_set[COEF_A2] = value;
+      "a3": coef_set[COEF_A3] = value;
+      "dmin": coef_dmin = value;
+      "dmax": coef_dmax = value;
+      default: ;
+    endcase
+    found++;
+  end
+  $fclose(fd);
+  check(found >= NUM_COEFS, $sformatf("only %0d values in %s", found, path));
+endtask
+
+// APB4 master, one transfer at a time. An idle cycle follows each transfer unless
+// back-to-back transfers are asked for.
+logic apb_back_to_back = 1'b0;
+logic apb_request = 1'b0;
+event apb_finished;
+logic apb_req_write;
+logic [11:0] apb_req_addr;
+logic [31:0] apb_req_data;
+logic [3:0] apb_req_strb;
+logic [31:0] apb_rsp_data;
+logic apb_rsp_err;
+int apb_rsp_waits;
+
+// The driver is one process, so the transfer is not copied into every call site. It acts
+// 1 ps after the clock edge, after the test thread has had its turn in that time step.
+initial begin
+  forever begin
+    @(posedge clk);
+    #1;
+    while (apb_request && rst_n) begin
+      apb_request = 1'b0;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = apb_req_write;
+      paddr = apb_req_addr;
+      pwdata = apb_req_data;
+      pstrb = apb_req_write ? apb_req_strb : 4'h0;
+      pprot = 3'(u_trace.cycle);
+      @(posedge clk);
+      #1;
+      penable = 1'b1;
+      apb_rsp_waits = 0;
+      do begin
+        @(posedge clk);
+        if (!pready) apb_rsp_waits++;
+      end while (!pready && apb_rsp_waits < 64);
+      apb_rsp_data = prdata;
+      apb_rsp_err = pslverr;
+      -> apb_finished;
+      #1;
+      psel = 1'b0;
+      penable = 1'b0;
+      pwrite = 1'b0;
+    end
+  end
+end
+
+task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+  apb_req_write = write;
+  apb_req_addr = addr;
+  apb_req_data = data;
+  apb_req_strb = strb;
+  apb_request = 1'b1;
+  @(apb_finished);
+  rdata = apb_rsp_data;
+  err = apb_rsp_err;
+  check(apb_rsp_waits < 64, $sformatf("no PREADY for address 0x%03h", addr));
+  check(apb_rsp_waits == 1, $sformatf("transfer to 0x%03h took %0d wait states", addr, apb_rsp_waits));
+  if (write && !err) mirror_write(addr, data, strb);
+  if (!apb_back_to_back) @(posedge clk);
+endtask
+
+function automatic int strobe_mask(input logic [3:0] strb);
+  int mask;
+  mask = 0;
+  for (int k = 0; k < 4; k++) if (strb[k]) mask |= 32'hFF << (8 * k);
+  return mask;
+endfunction
+
+function automatic void mirror_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb);
+  int mask;
+  mask = strobe_mask(strb);
+  if (addr == REG_PHASE_RAIL && NUM_RAILS > 1) map_rail = (map_rail & ~NUM_PHASES'(mask)) | NUM_PHASES'(data & mask);
+  if (addr >= RAIL_BASE && addr < RAIL_BASE + RAIL_STRIDE * NUM_RAILS) begin
+    int rail;
+    int index;
+    rail = (addr - RAIL_BASE) / RAIL_STRIDE;
+    index = ((addr - RAIL_BASE) % RAIL_STRIDE) / 4;
+    if (index < RAIL_WORDS) begin
+      shadow[rail][index] = (shadow[rail][index] & ~mask) | (data & mask);
+      if (index == RREG_CTRL / 4 || index >= RREG_VADC_TIMEOUT / 4) active[rail][index] = shadow[rail][index];
+    end
+  end
+endfunction
+
+task automatic wr(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+  logic [31:0] rdata;
+  logic err;
+  apb_transfer(1'b1, addr, data, strb, rdata, err);
+  check(!err, $sformatf("write 0x%08h to 0x%03h refused", data, addr));
+endtask
+
+task automatic wr_refused(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+  logic [31:0] rdata;
+  logic err;
+  apb_transfer(1'b1, addr, data, strb, rdata, err);
+  check(err, $sformatf("write 0x%08h to 0x%03h accepted, expected PSLVERR", data, addr));
+endtask
+
+task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+  logic err;
+  apb_transfer(1'b0, addr, 32'h0, 4'h0, data, err);
+  check(!err, $sformatf("read of 0x%03h refused", addr));
+endtask
+
+task automatic rd_expect(input logic [11:0] addr, input logic [31:0] expected, input logic [31:0] mask = 32'hFFFF_FFFF);
+  logic [31:0] data;
+  rd(addr, data);
+  check((data & mask) == (expected & mask),
+        $sformatf("read 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, expected, mask));
+endtask
+
+// Reset
+
+// Every test starts from a discharged plant
+task automatic apply_reset(input int length = 8);
+  rst_n <= 1'b0;
+  psel <= 1'b0;
+  penable <= 1'b0;
+  u_plant.discharge();
+  cycles(length);
+  mirror_reset();
+  rst_n <= 1'b1;
+  @(posedge clk);
+endtask
+
+// Rail set-up
+
+task automatic wait_status(input int rail, input int lsb, input int width, input int value, input int limit,
+                           input string what);
+  logic [31:0] status;
+  int waited;
+  waited = 0;
+  forever begin
+    rd(rail_reg(rail, RREG_STATUS), status);
+    if (((status >> lsb) & ((1 << width) - 1)) == value) break;
+    if (waited >= limit) begin
+      check(0, $sformatf("rail %0d: %s not seen within %0d cycles, status 0x%08h", rail, what, limit, status));
+      break;
+    end
+    cycles(50);
+    waited += 53;
+  end
+endtask
+
+task automatic wait_state(input int rail, input int state, input int limit = 200000);
+  wait_status(rail, STATUS_STATE_LSB, 3, state, limit, $sformatf("state %0d", state));
+endtask
+
+task automatic commit(input int rail);
+  wr(rail_reg(rail, RREG_CTRL), (shadow[rail][0] & 32'h3) | (1 << CTRL_COMMIT_BIT));
+  wait_status(rail, STATUS_COMMIT_PENDING_BIT, 1, 0, 20000, "commit done");
+endtask
+
+// Phases of each rail, large build splits 6 and 6 unless told otherwise
+task automatic setup_map(input logic [NUM_PHASES-1:0] assign_mask, input logic [NUM_PHASES-1:0] rail_mask);
+  wr(REG_PHASE_ASSIGN, 32'(assign_mask));
+  if (NUM_RAILS > 1) wr(REG_PHASE_RAIL, 32'(rail_mask));
+endtask
+
+task automatic setup_phases(input int latency = 0);
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    wr(phase_reg(p, PREG_ITRIM), (IADC_GAIN_TRIM << 16) | IADC_ZERO);
+    iadc_latency[p] = latency;
+  end
+  wr(REG_IADC_CFG, (64 << 8) | latency);
+endtask
+
+// Coefficients into a bank, the numerator scaled so the integrator stays intact
+task automatic write_bank(input int rail, input int bank, input int scale_num = 1, input int scale_den = 1);
+  for (int k = 0; k < NUM_COEFS; k++)
+    wr(coef_reg(rail, bank, k), 32'(k <= COEF_B3 ? coef_set[k] * scale_num / scale_den : coef_set[k]));
+endtask
+
+// Soft start over about 60,000 cycles, because the default coefficients track a faster ramp with
+// a lag that would leave the output below UV when the rail enters run
+task automatic setup_rail(input int rail, input int period = 600, input int target = 1600, input int slew = 1748,
+                          input int ov = 1800, input int uv = 1300);
+  wr(rail_reg(rail, RREG_PERIOD), period);
+  wr(rail_reg(rail, RREG_VTARGET), target);
+  wr(rail_reg(rail, RREG_SLEW), slew);
+  wr(rail_reg(rail, RREG_DUTY_LIMIT), (coef_dmax << 16) | coef_dmin);
+  wr(rail_reg(rail, RREG_OV), ((ov - 100) << 16) | ov);
+  wr(rail_reg(rail, RREG_UV), (4 << 16) | uv);
+  wr(rail_reg(rail, RREG_PWM_TIMING), (4 << 24) | (8 << 16) | (16 << 8) | 16);
+  wr(rail_reg(rail, RREG_PHASE_CTRL), (4 << 16) | (4 << 8) | (12 << 4) | 1);
+  wr(rail_reg(rail, RREG_VADC_TIMEOUT), 200);
+  write_bank(rail, 1);
+  wr(rail_reg(rail, RREG_BANK), 1);
+  commit(rail);
+endtask
+
+task automatic enable_rail(input int rail);
+  wr(rail_reg(rail, RREG_CTRL), 1 << CTRL_EN_BIT);
+endtask
+
+task automatic disable_rail(input int rail);
+  wr(rail_reg(rail, RREG_CTRL), 0);
+endtask
+
+// Open-loop voltage sample in place of the ADC model
+task automatic inject_sample(input int rail, input int code);
+  vadc_inject_code[rail] <= 12'(code);
+  vadc_inject_valid[rail] <= 1'b1;
+  @(posedge clk);
+  vadc_inject_valid[rail] <= 1'b0;
+endtask
+
+// Window on the plant voltage around a code
+function automatic void window(input int rail, input int low_code, input int high_code);
+  window_low[rail] = real'(low_code) * VOLT_PER_CODE;
+  window_high[rail] = real'(high_code) * VOLT_PER_CODE;
+  vout_min[rail] = 10.0;
+  vout_max[rail] = -10.0;
+  window_on[rail] = 1'b1;
+endfunction
+
+function automatic void window_off(input int rail);
+  window_on[rail] = 1'b0;
+endfunction
+
+// Mean of the plant output over a number of cycles
+task automatic measure_vout(input int rail, input int length, output real mean);
+  real sum;
+  sum = 0.0;
+  for (int k = 0; k < length; k++) begin
+    @(posedge clk);
+    sum += u_plant.vout[rail];
+  end
+  mean = sum / real'(length);
+endtask
+
+// Phase currents averaged over a number of cycles
+task automatic measure_currents(input int length, output real mean[NUM_PHASES]);
+  for (int p = 0; p < NUM_PHASES; p++) mean[p] = 0.0;
+  for (int k = 0; k < length; k++) begin
+    @(posedge clk);
+    for (int p = 0; p < NUM_PHASES; p++) mean[p] += u_plant.current[p];
+  end
+  for (int p = 0; p < NUM_PHASES; p++) mean[p] /= real'(length);
+endtask
+
+function automatic logic [NUM_PHASES-1:0] rail_phases(input int rail);
+  logic [NUM_PHASES-1:0] mask;
+  for (int p = 0; p < NUM_PHASES; p++) mask[p] = (NUM_RAILS > 1) ? (map_rail[p] == rail) : (rail == 0);
+  return mask;
+endfunction
+
+// Default split: small build all on rail 0, large build 6 and 6
+task automatic setup_default_map();
+  logic [NUM_PHASES-1:0] upper;
+  upper = '0;
+  if (NUM_RAILS > 1) for (int p = NUM_PHASES / 2; p < NUM_PHASES; p++) upper[p] = 1'b1;
+  setup_map('1, upper);
+endtask
+
+// The default coefficients leave a slow tail after soft start, about 20 codes 30,000
+// cycles after the rail enters run with six phases assigned. The tail is slower at the
+// lower sample rate of the small build, so it waits longer there.
+task automatic settle(input int length = -1);
+  cycles(length >= 0 ? length : (NUM_PHASES < 12 ? 150000 : 40000));
+endtask
+
+function automatic void pwm_checks(input logic [NUM_PHASES-1:0] mask, input logic missing, input logic width,
+                                   input int min_gap = 0, input int max_gap = 0);
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    if (mask[p]) begin
+      mon_check_missing[p] = missing;
+      mon_check_width[p] = width;
+      mon_min_gap[p] = min_gap;
+      mon_max_gap[p] = max_gap;
+    end
+  end
+endfunction
