@@ -87,7 +87,9 @@ to writes of read-write fields: a byte with its strobe low keeps its value. For 
 (command and clear) bits only strobed bytes count. ``i_pstrb`` is ignored on reads and
 ``i_pprot`` is ignored always.
 
-A refused transfer completes with ``o_pslverr`` high and has no effect at all, even on fields of
+Refusals are decided from the state in the first access cycle, and the healthy-phase check of
+an ``EN`` write uses the phase states of the cycle before. A refused transfer completes with
+``o_pslverr`` high and has no effect at all, even on fields of
 the same word that would have been legal. A refused read returns zero. The refused accesses are
 listed in `Refused accesses`_.
 
@@ -100,7 +102,8 @@ and the code on ``i_vadc_data[r]`` in the same cycle. The code is unsigned at 0.
 conversion latency is allowed, but an answer later than the rail's ADC timeout is a fault.
 
 Every ``i_vadc_valid`` strobe of a rail that is not off is accepted as a sample, requested or
-not. Strobes of a rail that is off are ignored. A rail in soft start or run passes each accepted
+not. Whether the compensator takes it is decided when the trimmed sample is handed over, 4 cycles
+after the strobe. Strobes of a rail that is off are ignored. A rail in soft start or run passes each accepted
 sample to its compensator, and every such sample produces exactly one duty command (see
 `Duty trace`_) unless a third sample replaces it in the hold register (see `Sample hold`_).
 
@@ -193,7 +196,7 @@ An accepted raw code ``c`` of rail ``r`` becomes the trimmed sample
 
 ``v = clamp(((c - VOFFSET) * VGAIN + 8192) >>> 14, 0, 4095)``
 
-with ``VOFFSET`` and ``VGAIN`` from the rail's active ``VTRIM``. Every comparison with OV, UV and
+with ``VOFFSET`` and ``VGAIN`` from the rail's active ``VTRIM`` in the cycle of the strobe. Every comparison with OV, UV and
 release codes, the compensator and the telemetry use ``v``.
 
 Compensator arithmetic
@@ -207,7 +210,8 @@ The reference model must reproduce the following bit for bit. ``sat32`` saturate
    (4 cycles after ``i_vadc_valid``) and held with it. A sample handed over 4 or more cycles
    after ``rail_current_valid`` uses the droop of that current, an earlier one the droop before.
 2. Droop: ``D = min((R_LL * max(I_rail, 0)) >> 16, 4095)`` with ``R_LL`` from ``DROOP`` and
-   ``I_rail`` the rail current of the most recent boundary, recomputed by the time
+   ``I_rail`` the rail current of the most recent boundary (``R_LL`` as it was when that current
+   arrived), recomputed by the time
    ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from soft start until the first
    rail current arrives.
 3. Products: each coefficient ``c`` multiplies a 32-bit operand. Error terms use
@@ -276,7 +280,8 @@ reaches ``h + floor(w / 2)``, so a pulse is exactly ``w`` counts long. A new dut
 during a period recomputes ``w`` (with the same ``k``) and moves whichever edges are still ahead.
 The share trim and the skip decision are taken at the period start and hold for the period.
 Each edge happens at most once per period, so a period has at most one pulse.
-Overcurrent cuts at most one pulse per period and counts at most one event per period.
+Overcurrent cuts at most one pulse per period and counts at most one event per period. Each raw
+code is compared in its strobe cycle against the phase's state in that cycle.
 
 Dead time and timing limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -468,7 +473,8 @@ least ``DEAD_MIN_ON`` cycles in that period. If neither capture is clipped (code
 period is dead when ``peak - valley < DEAD_RIPPLE``. If both captures are clipped at the same end,
 the decision waits for the next capture of every other active phase of the rail. The period is
 dead if any of those is unclipped, and decides nothing if all are clipped, so a load release
-that clips every phase isolates none. The decision comes within one period. Otherwise the period decides nothing. One dead period isolates the phase.
+that clips every phase isolates none. The decision comes within one period. A peer capture in the same cycle as the suspect capture
+does not count as the next one. Otherwise the period decides nothing. One dead period isolates the phase.
 
 Phase isolation
 ~~~~~~~~~~~~~~~
@@ -496,7 +502,8 @@ Rail faults are detected only in soft start and run. In the crowbar the rail's p
 their enable high are held low until a sample at or below ``OV_RELEASE`` arrives, and then they
 go off. A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles and
 restarts with a soft start, or latches off when ``LATCH_MODE`` is set. Restarts count as
-consecutive until the rail has run in normal protection for ``HICCUP_TIME * 1024`` cycles, or
+consecutive until the rail has run in run state (not soft start) with normal protection for
+``HICCUP_TIME * 1024`` cycles, or
 until a fault clear or the rail turning off. A hiccup restart that
 would exceed a nonzero ``RETRY_LIMIT`` of consecutive restarts, or would find no healthy
 assigned phase, latches instead and logs a retry-limit record. Writing ``CTRL.FAULT_CLEAR``
@@ -505,7 +512,8 @@ learns that the rail has given up.
 
 The effective window starts as the active OV and UV codes. At each commit it widens to include
 the new window (the higher OV and the lower UV of the effective and new codes). It narrows to the
-new window once the slew has ended and a sample lies inside the new window. ``WINDOW`` shows the
+new window once the slew has ended and a sample lies inside the new window (samples in the commit
+cycle and the cycle after it are not used for this). ``WINDOW`` shows the
 effective codes.
 
 Fault log
@@ -515,7 +523,9 @@ Every fault source (each rail's OV, UV, voltage ADC timeout, no phase left and r
 each phase's stage fault, dead phase and current ADC timeout) has a pending bit, set by its
 event. Pending bits drain into a 16-entry FIFO one record per cycle, rail sources before phase
 sources, rail 0 before rail 1, phase 0 first, and lower fault code first within a rail or phase.
-A full log keeps its oldest records and the rest stay pending. An event whose own pending bit is
+The order holds among events pending in the same cycle, and an event one cycle later can be
+logged ahead of an earlier one of lower priority. A full log keeps its oldest records and the
+rest stay pending. An event whose own pending bit is
 still set sets the sticky ``OVERFLOW`` bit and gets no record. A phase fault event is raised only
 for a phase that is not yet isolated. A stage fault isolates a phase in any state, an unused one
 included. When several faults of one phase arrive together, its cause is the lowest code and all
@@ -679,7 +689,8 @@ The assigned and healthy counts follow the map, so after reset they read ``NUM_P
 rail 0 and 0 for rail 1.
 
 The telemetry averages are exponential: ``A += ((x << 4) - A) >>> TELEM_SHIFT`` at each trimmed
-sample for ``TELEM_V`` and at each boundary for ``TELEM_I``. They are zero while the rail is off.
+sample for ``TELEM_V`` and at each boundary for ``TELEM_I``. An average takes one update every
+two cycles with a one-deep hold, so a strobe stream faster than that on average loses updates. They are zero while the rail is off.
 
 Coefficients
 ~~~~~~~~~~~~
