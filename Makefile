@@ -42,8 +42,7 @@ test-units:
 	bash dv/unit/run_units.sh $(BUILD)/unit
 
 test-top:
-	$(PYTHON) dv/run_top.py --build large --out $(BUILD)/top-large --jobs $(JOBS)
-	$(PYTHON) dv/run_top.py --build small --out $(BUILD)/top-small --jobs $(JOBS)
+	$(PYTHON) dv/run_top.py $(BUILD)/top --build large --build small -j $(JOBS)
 
 # Proofs, run outside the per-landing CI
 formal:

@@ -52,9 +52,26 @@ SKIP_LINE = re.compile(
     r"else\s*begin\s*$|default:\s*;)"
 )
 
+EQUIV_SBY = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS {files} nvr_mutant_equiv.sv --top nvr_mutant_equiv
+prep -top nvr_mutant_equiv
+
+[files]
+{paths}
+nvr_mutant_equiv.sv {harness}
+"""
+
+PORT = re.compile(r"^\s*(input|output)\s+(.*?)\b(\w+)\s*,?\s*$")
+
 TESTS = {
     "unit": "bash dv/unit/run_units.sh {build} {name}",
-    "top": "{python} dv/run_top.py --build large --out {build} --jobs 1 --test {name}",
+    "top": "{python} dv/run_top.py {build} --build large -j 1 {name}",
 }
 
 
@@ -190,6 +207,42 @@ def apply_mutant(row, tree):
     return True
 
 
+def equiv_harness(tree, module, work):
+    """Miter of the product module against its mutated copy, from reset."""
+    source = (tree / "rtl" / f"{module}.sv").read_text()
+    header = source.split(f"module {module}", 1)[1].split(");", 1)[0]
+    inputs, outputs = [], []
+    for text in header.splitlines():
+        match = PORT.match(text.split("//", 1)[0])
+        if match:
+            (inputs if match.group(1) == "input" else outputs).append((match.group(2).strip(), match.group(3)))
+    mutant = tree / "rtl" / f"{module}.sv"
+    mutant.write_text(source.replace(f"module {module}", f"module {module}_mutant", 1))
+    product = ROOT / "rtl" / f"{module}.sv"
+    lines = ["module nvr_mutant_equiv", "  import nvr_pkg::*;", "("]
+    lines += [f"  input {kind} {name}," for kind, name in inputs]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [");"]
+    for side in ("gold", "gate"):
+        lines += [f"  {kind} {side}_{name};" for kind, name in outputs]
+    for side, name in (("gold", module), ("gate", f"{module}_mutant")):
+        ports = [f".{port}({port})" for _, port in inputs] + [f".{port}({side}_{port})" for _, port in outputs]
+        lines += [f"  {name} u_{side} (", "    " + ",\n    ".join(ports), "  );"]
+    lines += ["  logic started = 1'b0;", "  always_ff @(posedge i_clk) started <= 1'b1;",
+              "  always_comb if (!started) assume (!i_rst_n);", "  always_comb if (started) begin"]
+    lines += [f"    assert ({'gold_' + name} == {'gate_' + name});" for _, name in outputs]
+    lines += ["  end", "endmodule"]
+    (work / "nvr_mutant_equiv.sv").write_text("\n".join(lines) + "\n")
+    files = [ROOT / "rtl" / "nvr_pkg.sv"] + sorted((ROOT / "rtl").glob("nvr_*_pkg.sv"))
+    files += [path for path in sorted((ROOT / "rtl").glob("nvr_*.sv")) if path not in files and path.name != "nvr_top.sv"]
+    paths = [str(path) for path in files] + [str(mutant)]
+    (work / "equiv.sby").write_text(
+        EQUIV_SBY.format(files=" ".join(Path(path).name if path != str(mutant) else "mutant.sv" for path in paths),
+                         harness=work / "nvr_mutant_equiv.sv",
+                         paths="\n".join(f"{Path(path).name if path != str(mutant) else 'mutant.sv'} {path}" for path in paths)))
+    del product
+
+
 def run_one(row, out, timeout):
     tree = out / row["id"] / "tree"
     if tree.exists():
@@ -212,12 +265,20 @@ def run_one(row, out, timeout):
     if check.returncode != 0:
         return row["id"], "build-error", check.stderr[-400:]
     kind, name = row["test"].split(":", 1)
-    command = TESTS[kind].format(build=build, name=name, python=sys.executable)
+    if kind == "equiv":
+        build.mkdir(parents=True, exist_ok=True)
+        equiv_harness(tree, name, build)
+        command = f"sby -f -d {build / 'proof'} {build / 'equiv.sby'}"
+    else:
+        command = TESTS[kind].format(build=build, name=name, python=sys.executable)
     try:
         result = subprocess.run(command, shell=True, cwd=tree, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
-    status = "killed" if result.returncode != 0 else "survived"
+    if kind == "equiv":
+        status = "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not-proved"
+    else:
+        status = "killed" if result.returncode != 0 else "survived"
     return row["id"], status, (result.stdout + result.stderr)[-400:]
 
 
@@ -241,8 +302,8 @@ def run(args):
     passed = failed = 0
     for row in selected:
         status, tail = results[row["id"]]
-        waived = status == "survived" and row["waiver"]
-        good = status == "killed" or waived
+        waived = status == "survived" and bool(row["waiver"])
+        good = status in ("killed", "equivalent") or waived
         label = "waived" if waived else status
         print(f"{row['id']} {row['unit']:6} {row['test']:32} {label}")
         if not good and tail:
