@@ -44,9 +44,9 @@ Ports
 
 All inputs other than ``i_stage_fault`` are synchronous to ``i_clk``.
 
-=================  =====  ====================  =================================================
+=================  =====  ====================  ==================================================
 Port               Dir    Width                 Meaning
-=================  =====  ====================  =================================================
+=================  =====  ====================  ==================================================
 i_clk              in     1                     clock, 600 MHz
 i_rst_n            in     1                     synchronous reset, active low
 i_psel             in     1                     APB4 select
@@ -71,7 +71,7 @@ i_stage_fault      in     NUM_PHASES            power-stage fault flag, asynchro
 o_irq              out    1                     interrupt, level
 o_duty_valid       out    NUM_RAILS             duty trace strobe
 o_duty             out    NUM_RAILS x 16        duty trace value
-=================  =====  ====================  =================================================
+=================  =====  ====================  ==================================================
 
 Multi-bit per-rail and per-phase ports are packed with rail or phase 0 in the least significant
 slice, so ``i_vadc_data[11:0]`` is rail 0.
@@ -487,16 +487,16 @@ and unused. Isolations survive hiccups.
 Rail faults
 ~~~~~~~~~~~
 
-==================  ==========================================================  ================
-Fault               Detection                                                   Response
-==================  ==========================================================  ================
-OV                  a trimmed sample above the effective OV code                crowbar
-UV                  ``UV_COUNT`` consecutive samples below the effective UV     off
-                    code, masked in soft start
-voltage ADC timeout no answer within ``VADC_TIMEOUT`` cycles of the oldest      off
-                    unanswered request
-no phase left       see `Phase management`_                                     off
-==================  ==========================================================  ================
+====================  ==========================================================  ================
+Fault                 Detection                                                   Response
+====================  ==========================================================  ================
+OV                    a trimmed sample above the effective OV code                crowbar
+UV                    ``UV_COUNT`` consecutive samples below the effective UV     off
+                      code, masked in soft start
+voltage ADC timeout   no answer within ``VADC_TIMEOUT`` cycles of the oldest      off
+                      unanswered request
+no phase left         see `Phase management`_                                     off
+====================  ==========================================================  ================
 
 Rail faults are detected only in soft start and run. In the crowbar the rail's phases that have
 their enable high are held low until a sample at or below ``OV_RELEASE`` arrives, and then they
@@ -546,23 +546,23 @@ cycle later, while any bit is set in both ``IRQ_STATUS`` and ``IRQ_MASK``.
 Requests that meet
 ------------------
 
-=========================================  ======================================================
-Meeting                                    Outcome
-=========================================  ======================================================
-shadow write while commit pending          refused
-commit request and boundary in one cycle   the commit waits for the next boundary
-coefficient write and bank swap            writes to either bank refused from the request until
-                                           swap done
-map write with a rail on                   refused if it moves a phase to or from that rail
+=======================================================================================  ======================================================
+Meeting                                                                                  Outcome
+=======================================================================================  ======================================================
+shadow write while commit pending                                                        refused
+commit request and boundary in one cycle                                                 the commit waits for the next boundary
+coefficient write and bank swap                                                          writes to either bank refused from the request until
+                                                                                         swap done
+map write with a rail on                                                                 refused if it moves a phase to or from that rail
 FAULT_LOG read and new record in one cycle both happen, the read sees the log as it was
-IRQ write 1 and new event in one cycle     the event wins, the bit stays set
+IRQ write 1 and new event in one cycle                                                   the event wins, the bit stays set
 PHASE_ISO clear and new fault in one cycle the fault wins, the phase stays isolated
-sample while the rail is busy              held, a third replaces it and counts an overrun
-add, shed and isolation in one cycle       merged in one update, isolation first
-OV and another rail fault in one cycle     crowbar, both logged
-two rails faulting in one cycle            both logged, rail 0 first
-EN cleared during a pending commit         commit completes at once
-=========================================  ======================================================
+sample while the rail is busy                                                            held, a third replaces it and counts an overrun
+add, shed and isolation in one cycle                                                     merged in one update, isolation first
+OV and another rail fault in one cycle                                                   crowbar, both logged
+two rails faulting in one cycle                                                          both logged, rail 0 first
+EN cleared during a pending commit                                                       commit completes at once
+=======================================================================================  ======================================================
 
 Refused accesses
 ----------------
@@ -589,9 +589,9 @@ An address with either of its two low bits set is unmapped. Reserved bits read 0
 Global block
 ~~~~~~~~~~~~
 
-======  =================  ======  ======  ============  ==============================================
+======  =================  ======  ======  ============  =================================================
 Offset  Register           Bits    Access  Reset         Field
-======  =================  ======  ======  ============  ==============================================
+======  =================  ======  ======  ============  =================================================
 0x000   ID                 31:0    RO      0x4E565200    identification
 0x004   BUILD              7:0     RO      NUM_RAILS     rails in this build
 \                          15:8    RO      NUM_PHASES    phases in this build
@@ -609,7 +609,7 @@ Offset  Register           Bits    Access  Reset         Field
 0x028   FAULT_LOG_STATUS   4:0     RO      0             records in the log
 \                          8       W1C     0             OVERFLOW, sticky
 0x02C   TIME               31:0    RO      0             free-running cycle counter
-======  =================  ======  ======  ============  ==============================================
+======  =================  ======  ======  ============  =================================================
 
 ``PHASE_ASSIGN`` resets to the build's phases, ``(1 << NUM_PHASES) - 1``.
 
@@ -704,9 +704,9 @@ Per-phase block
 
 Phase ``p`` is at ``0x800 + 0x20 * p``.
 
-======  ==========  ======  ======  =========  ==================================================
+======  ==========  ======  ======  =========  ========================================================
 Offset  Register    Bits    Access  Reset      Field
-======  ==========  ======  ======  =========  ==================================================
+======  ==========  ======  ======  =========  ========================================================
 0x00    ITRIM       9:0     RW      0          zero offset, codes
 \                   31:16   RW      0x1000     gain, Q4.12
 0x04    OC_LIMIT    9:0     RW      0x3FF      overcurrent limit, raw code
@@ -716,6 +716,6 @@ Offset  Register    Bits    Access  Reset      Field
 0x10    CURRENT     15:0    RO      0          latest period average, signed current units
 0x14    OC_COUNT    15:0    RO      0          overcurrent events, saturating
 0x18    TRIM        11:0    RO      0          share trim, signed 8.4 counts
-======  ==========  ======  ======  =========  ==================================================
+======  ==========  ======  ======  =========  ========================================================
 
 Per-phase registers are not shadowed and act at once.
