@@ -1,0 +1,19 @@
+# Neckar-VR timing constraints, ASAP7 in picoseconds
+current_design nvr_top
+
+set clk_period 1667
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+# Ports are registered at both ends of the block boundary
+set in_ports [delete_from_list [all_inputs -no_clocks] [get_ports i_clk]]
+set_input_delay -max [expr $clk_period * 0.30] -clock core_clock $in_ports
+set_input_delay -min [expr $clk_period * 0.05] -clock core_clock $in_ports
+set_output_delay -max [expr $clk_period * 0.30] -clock core_clock [all_outputs]
+set_output_delay -min [expr $clk_period * 0.05] -clock core_clock [all_outputs]
+
+# Stage fault pins are asynchronous and enter through nvr_sync
+set_false_path -from [get_ports i_stage_fault*]
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
