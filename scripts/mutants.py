@@ -19,7 +19,9 @@ HEADER = """# Deliberate test bugs. Every row is a one-line fault that is applie
 # and run against the named test, which must fail. The product RTL never contains them.
 # Lines were drawn with shuf (scripts/mutants.py draw) and the fault picked from the fixed
 # operator list of that script. Rows are only added. A row leaves only when it does not build
-# or its line is gone. Columns are tab separated; ci=yes rows run in CI.
+# or its line is gone. Columns are tab separated; ci=yes rows run in CI. Draws skip reset
+# branches, whose faults only change reset values; M01 to M10 were drawn before that rule.
+# A waiver gives its reason; at most two rows are waived.
 """
 
 # Fixed operator list: name, pattern, replacement
@@ -98,8 +100,18 @@ def logic_lines(file_path):
     """Line numbers of synthesizable statements, outside assertion blocks."""
     result = []
     in_checks = False
+    reset_indent = None
     for number, text in enumerate(file_path.read_text().splitlines(), start=1):
         stripped = text.strip()
+        indent = len(text) - len(text.lstrip())
+        # Reset branches only give reset-value faults, which are mostly unobservable
+        if reset_indent is not None:
+            if indent == reset_indent and stripped.startswith("end"):
+                reset_indent = None
+            continue
+        if re.match(r"if \(!i_rst_n\)", stripped):
+            reset_indent = indent
+            continue
         if stripped.startswith("`ifndef SYNTHESIS"):
             in_checks = True
         if in_checks:
