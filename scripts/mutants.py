@@ -212,7 +212,11 @@ def apply_mutant(row, tree):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # The line may have moved; it counts as gone only if its text is not there once
+        found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return False
+        index = found[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
