@@ -65,14 +65,15 @@ offset subtract, gain trim (two-stage multiply)     sense      3
 error against slewed target less droop              comp       1
 wait for own MAC slot                               comp       0 or 1
 b0 times e[n] in the four-stage multiplier          comp       4
+register product                                    comp       1
 add partial sum, saturate                           comp       1
 history clamp, boost, duty clamp                    comp       2
 duty times period to on-time, trace out             comp       2
 per-phase trim add, clamp, compare load             dpwm       2
 ==================================================  =========  ======
 
-This is 14 to 15 cycles to the trace and about 17 to the compare registers, against the bound of
-40. A sample held behind a busy rail waits at most the 18 cycles of one update and still meets it.
+This is 15 to 16 cycles to the trace and about 18 to the compare registers, against the bound of
+40. A sample held behind a busy rail waits at most 14 cycles and reaches the trace within 30.
 
 MAC slot plan
 -------------
@@ -82,7 +83,7 @@ cycles and rail 1 the odd ones, whether the other rail is running or not. An upd
 issues seven products in its own slots: ``b0 e[n]`` first, so the output is known after the
 multiplier latency, then the six terms of the next partial sum in the order of the interface
 specification, with ``a1 y[n]`` last because it waits for the clamped output. The next partial is
-complete about 18 cycles after the sample enters the compensator. Nothing of one rail ever waits
+complete about 19 cycles after the sample enters the compensator. Nothing of one rail ever waits
 for the other.
 
 Rail isolation
@@ -421,48 +422,50 @@ I + 4   b2          e[n-1] << 16   I + 9     p[n+1]
 I + 6   b3          e[n-2] << 16   I + 11    p[n+1]
 I + 8   a2          y[n-1]         I + 13    p[n+1]
 I + 10  a3          y[n-2]         I + 15    p[n+1]
-I + 12  a1          y[n]           I + 17    p[n+1], complete in cycle I + 18
+I + 12  a1          y[n]           I + 17    p[n+1], complete in cycle I + 19
 ======  ==========  =============  ========  ==================================
 
-``a1 y[n]`` goes last because it needs the clamped output, which is ready in cycle ``I + 7``. The
+``a1 y[n]`` goes last because it needs the clamped output, which is ready in cycle ``I + 8``. The
 history shifts when ``a1 y[n]`` issues, so only two past errors and two past outputs are stored.
-The output path after the ``b0`` product is one register per step.
+The output path after the ``b0`` product is one register per step. Each product is registered
+once at the MAC output before it is added, so the 33-bit saturating add starts from a flop.
 
 =======  ==========================================================================
 Cycle    Step
 =======  ==========================================================================
-I + 5    ``u[n] = sat32(p[n] + product)``
-I + 6    history clamp gives ``y[n]``
-I + 7    boost added, duty clamp gives ``d[n]``, the held duty
-I + 8    first stage of the on-time multiply
-I + 10   ``o_ontime`` and ``o_duty_valid`` with ``o_duty``
+I + 6    product registered
+I + 7    ``u[n] = sat32(p[n] + product)``
+I + 8    history clamp gives ``y[n]``
+I + 9    boost added, duty clamp gives ``d[n]``, the held duty
+I + 10   first stage of the on-time multiply
+I + 11   ``o_ontime`` and ``o_duty_valid`` with ``o_duty``
 =======  ==========================================================================
 
 Boost depends only on ``e[n]`` and its settings, so it is computed in two stages from the start
-and is ready well before ``I + 7``. Boost larger than ``2^17 - 1`` in magnitude always ends at a
+and is ready well before ``I + 9``. Boost larger than ``2^17 - 1`` in magnitude always ends at a
 duty limit, so it is saturated there to keep the duty adder short.
 
 For example, rail 1 owns the odd cycles. A sample handed over in cycle 100 starts at once and
-issues ``b0`` in cycle 101. Its duty is traced in cycle 111, which is 15 cycles after
-``i_vadc_valid`` in cycle 96. The next partial sum is complete in cycle 119.
+issues ``b0`` in cycle 101. Its duty is traced in cycle 112, which is 16 cycles after
+``i_vadc_valid`` in cycle 96. The next partial sum is complete in cycle 120.
 
 Bounds
 ~~~~~~
 
 The rail is busy from the start cycle through ``I + 12`` and free from ``I + 13``. The next
-``b0`` then issues at ``I + 14`` at the earliest and returns at ``I + 19``, one cycle after the
-partial is complete.
+``b0`` then issues at ``I + 14`` at the earliest and is registered at ``I + 20``, one cycle after
+the partial is complete.
 
 ============================================  ==========
 Interval                                      Cycles
 ============================================  ==========
 start to last issue                           12 or 13
-start to duty trace                           10 or 11
-start to complete partial                     18 or 19
-hand-over to duty trace, sample not held      10 or 11
-hand-over to duty trace, held sample          at most 25
-``i_vadc_valid`` to duty trace, not held      14 or 15
-``i_vadc_valid`` to duty trace, held          at most 29
+start to duty trace                           11 or 12
+start to complete partial                     19 or 20
+hand-over to duty trace, sample not held      11 or 12
+hand-over to duty trace, held sample          at most 26
+``i_vadc_valid`` to duty trace, not held      15 or 16
+``i_vadc_valid`` to duty trace, held          at most 30
 ============================================  ==========
 
 The held bound is reached by a sample that arrives in the same cycle as a held sample starts,

@@ -81,8 +81,10 @@ APB4
 
 Every transfer takes exactly one wait state. ``o_pready`` is low in the first cycle of the access
 phase (``i_psel`` and ``i_penable`` high) and high in the second, together with ``o_prdata`` and
-``o_pslverr``. A write takes effect on the clock edge that ends its second access cycle. A read
-returns the register contents as they were at the start of that second cycle. Byte strobes apply
+``o_pslverr``. A write takes effect on the clock edge that ends its second access cycle. The read word is
+taken in the first access cycle, so a read returns the register contents as they were in that
+cycle, and a change at the edge that ends it is not seen. A ``FAULT_LOG`` read removes the head
+only if the log held a record in the first access cycle. Byte strobes apply
 to writes of read-write fields: a byte with its strobe low keeps its value. For write-one
 (command and clear) bits only strobed bytes count. ``i_pstrb`` is ignored on reads and
 ``i_pprot`` is ignored always.
@@ -246,8 +248,11 @@ the partial sum are zero when the rail enters soft start, so the first output is
 Sample hold
 ~~~~~~~~~~~
 
-A rail's compensator is busy from a sample's entry until the next partial sum is complete,
-about 18 cycles. A sample that arrives while its rail is busy waits in a one-deep hold register
+An update starts in the cycle its trimmed sample is handed over (4 cycles after
+``i_vadc_valid``) if the rail is free, and otherwise in the first cycle the rail is free again.
+Rail ``r`` owns the cycles in which the low bit of ``TIME`` equals ``r``. The rail is busy for the
+12 cycles after an update starts in one of its own cycles and for the 13 cycles after one that
+starts in another cycle. A sample that arrives while its rail is busy waits in a one-deep hold register
 and starts as soon as the rail is free, still within the 40-cycle bound. A sample that arrives
 while one is held replaces it. The replaced sample produces no duty and increments the rail's
 saturating ``OVERRUN`` counter.
@@ -379,8 +384,11 @@ Coefficient banks
 Each rail has two banks of seven coefficients. ``BANK.SELECT`` is a shadowed field and the bank
 it names after a commit is the active bank. A swap takes effect at the first partial sum that
 starts after the commit, and the old bank stays in use until the last duty computed from it has
-been issued. ``STATUS.SWAP_DONE`` is high when no duty in flight uses the inactive bank and no
-swap is pending.
+been issued. ``STATUS.SWAP_DONE`` is low from a commit request that changes ``BANK.SELECT`` until no duty in
+flight and no partial sum uses the old bank, and it is always low in the cycle after such a
+commit. The active-bank bit changes in the same cycle that ``COMMIT_PENDING`` falls. Every rise
+of ``SWAP_DONE`` raises the swap-done interrupt, including after a bank change on a rail that is
+off.
 
 Phase management
 ----------------
@@ -689,8 +697,9 @@ The assigned and healthy counts follow the map, so after reset they read ``NUM_P
 rail 0 and 0 for rail 1.
 
 The telemetry averages are exponential: ``A += ((x << 4) - A) >>> TELEM_SHIFT`` at each trimmed
-sample for ``TELEM_V`` and at each boundary for ``TELEM_I``. An average takes one update every
-two cycles with a one-deep hold, so a strobe stream faster than that on average loses updates. They are zero while the rail is off.
+sample for ``TELEM_V`` and at each boundary for ``TELEM_I``. An average changes 3 cycles after its
+sample or boundary. A sample that arrives while an update is in flight is held, and a later one
+replaces it, so a strobe stream faster than one every 3 cycles loses updates. They are zero while the rail is off.
 
 Coefficients
 ~~~~~~~~~~~~

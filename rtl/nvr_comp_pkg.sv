@@ -18,13 +18,13 @@ package nvr_comp_pkg;
   localparam int STEP_W = 4;
   localparam int MAC_LATENCY = 5;
   localparam int LAST_ISSUE_STEP = 12;
-  localparam int DUTY_STEP = 10;
-  localparam int PARTIAL_STEP = 18;
+  localparam int DUTY_STEP = 11;
+  localparam int PARTIAL_STEP = 19;
 
   // Bounds counted from the update start and from the sample hand-over
   localparam int START_DUTY_BOUND = DUTY_STEP + 1;
   localparam int START_PARTIAL_BOUND = PARTIAL_STEP + 1;
-  localparam int SAMPLE_DUTY_BOUND = 25;
+  localparam int SAMPLE_DUTY_BOUND = 26;
 
   // Boost beyond this magnitude always ends at a duty limit
   localparam int BOOST_W = DUTY_W + 2;

@@ -252,10 +252,32 @@ module nvr_comp_rail
   end
 
   // Accumulation
+  //
+  // We register each product before the saturating add so that the 33-bit adder starts at a flop.
+  // This costs the duty one cycle, and the partial is still complete a cycle before the next b0
+  // product is added.
+  logic                    product_valid_r;
+  mac_op_e                 product_op_r;
+  logic signed [ACC_W-1:0] product_r;
   logic                    partial_done_r;
   logic signed [ACC_W-1:0] partial_r;
   logic signed [ACC_W-1:0] output_r;
   logic                    output_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      product_valid_r <= 1'b0;
+      product_op_r    <= OP_B0;
+    end else begin
+      product_valid_r <= i_product_valid;
+      product_op_r    <= i_product_op;
+    end
+  end
+
+  // Product data carries no reset, product_valid_r qualifies it
+  always_ff @(posedge i_clk) begin
+    product_r <= i_product;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
@@ -264,13 +286,13 @@ module nvr_comp_rail
       output_r       <= '0;
       output_valid_r <= 1'b0;
     end else begin
-      partial_done_r <= i_product_valid && (i_product_op == OP_A1);
-      output_valid_r <= i_product_valid && (i_product_op == OP_B0);
-      if (i_product_valid) begin
-        case (i_product_op)
-          OP_B0:   output_r <= sat_add(partial_r, i_product);
-          OP_B1:   partial_r <= i_product;
-          default: partial_r <= sat_add(partial_r, i_product);
+      partial_done_r <= product_valid_r && (product_op_r == OP_A1);
+      output_valid_r <= product_valid_r && (product_op_r == OP_B0);
+      if (product_valid_r) begin
+        case (product_op_r)
+          OP_B0:   output_r <= sat_add(partial_r, product_r);
+          OP_B1:   partial_r <= product_r;
+          default: partial_r <= sat_add(partial_r, product_r);
         endcase
       end
     end
@@ -413,10 +435,15 @@ module nvr_comp_rail
   assign o_duty       = duty_out_r;
 
   // Bank status
+  //
+  // The bank in use is registered from the settings of the cycle before, so in the cycle after a
+  // commit changes the bank it still describes the old one. We report swap done low in that cycle
+  // to avoid showing the old bank as free one cycle early.
   logic [1:0] in_use_nxt;
   logic [1:0] in_use_r;
-  logic       active_bank_r;
+  logic       last_bank_r;
   logic       swap_done_r;
+  logic       bank_changed;
 
   always_comb begin
     in_use_nxt = '0;
@@ -429,27 +456,28 @@ module nvr_comp_rail
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_bank_r   <= 1'b0;
-      cur_bank_r    <= 1'b0;
-      inflight_r    <= 1'b0;
-      cur_r         <= '0;
-      in_use_r      <= 2'b01;
-      active_bank_r <= 1'b0;
-      swap_done_r   <= 1'b1;
+      pend_bank_r <= 1'b0;
+      cur_bank_r  <= 1'b0;
+      inflight_r  <= 1'b0;
+      cur_r       <= '0;
+      in_use_r    <= 2'b01;
+      last_bank_r <= 1'b0;
+      swap_done_r <= 1'b1;
     end else begin
-      pend_bank_r   <= pend_bank_nxt;
-      cur_bank_r    <= cur_bank_nxt;
-      inflight_r    <= inflight_nxt;
-      cur_r         <= cur_nxt;
-      in_use_r      <= in_use_nxt;
-      active_bank_r <= i_rail_cfg.bank_select;
-      swap_done_r   <= !in_use_nxt[!i_rail_cfg.bank_select];
+      pend_bank_r <= pend_bank_nxt;
+      cur_bank_r  <= cur_bank_nxt;
+      inflight_r  <= inflight_nxt;
+      cur_r       <= cur_nxt;
+      in_use_r    <= in_use_nxt;
+      last_bank_r <= i_rail_cfg.bank_select;
+      swap_done_r <= !in_use_nxt[!i_rail_cfg.bank_select];
     end
   end
 
+  assign bank_changed  = (last_bank_r != i_rail_cfg.bank_select);
   assign o_bank_in_use = in_use_r;
-  assign o_active_bank = active_bank_r;
-  assign o_swap_done   = swap_done_r;
+  assign o_active_bank = i_rail_cfg.bank_select;
+  assign o_swap_done   = swap_done_r && !bank_changed;
 
   // Overrun count, saturating
   logic [OVERRUN_W-1:0] overrun_count_r;
@@ -543,16 +571,16 @@ module nvr_comp_rail
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
       partial_pending_r <= 1'b0;
-    end else if (i_product_valid && (i_product_op == OP_B1)) begin
+    end else if (product_valid_r && (product_op_r == OP_B1)) begin
       partial_pending_r <= 1'b1;
-    end else if (i_product_valid && (i_product_op == OP_A1)) begin
+    end else if (product_valid_r && (product_op_r == OP_A1)) begin
       partial_pending_r <= 1'b0;
     end
   end
 
   property p_partial_ready;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_product_valid && (i_product_op == OP_B0) |-> !partial_pending_r;
+    product_valid_r && (product_op_r == OP_B0) |-> !partial_pending_r;
   endproperty
   a_partial_ready :
   assert property (p_partial_ready);
@@ -628,6 +656,25 @@ module nvr_comp_rail
   endproperty
   a_bank_reported :
   assert property (p_bank_reported);
+  // Swap done only when neither the next partial nor an output in flight uses the inactive bank
+  property p_swap_done_free;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_swap_done |-> !o_bank_in_use[!o_active_bank]
+                 && (!accept_r || (pend_bank_r == o_active_bank))
+                 && (!inflight_r || (cur_bank_r == o_active_bank));
+  endproperty
+  a_swap_done_free :
+  assert property (p_swap_done_free);
+
+  // Products are added one cycle after they return
+  property p_product_registered;
+    @(posedge i_clk) disable iff (!i_rst_n || !accept)
+    i_product_valid |=> product_valid_r && (product_r == $past(
+        i_product
+    ));
+  endproperty
+  a_product_registered :
+  assert property (p_product_registered);
 `endif
 
 endmodule

@@ -90,6 +90,10 @@ module nvr_ctrl
   logic [ NUM_RAILS-1:0]                 select_rail;
   logic [ NUM_RAILS-1:0]                 select_coef;
   logic [NUM_PHASES-1:0]                 select_phase;
+  logic                                  peek_global;
+  logic [ NUM_RAILS-1:0]                 peek_rail;
+  logic [ NUM_RAILS-1:0]                 peek_coef;
+  logic [NUM_PHASES-1:0]                 peek_phase;
   logic [           7:0]                 offset;
   logic [APB_DATA_W-1:0]                 wdata;
   logic [           3:0]                 strb;
@@ -110,6 +114,7 @@ module nvr_ctrl
   logic [ NUM_RAILS-1:0]                 has_healthy;
   logic [ NUM_RAILS-1:0]                 rail_on;
   logic [ NUM_RAILS-1:0]                 swap_pending;
+  logic [ NUM_RAILS-1:0]                 swap_done;
   logic [ NUM_RAILS-1:0]                 slew_done_rise;
   logic [ NUM_RAILS-1:0]                 swap_done_rise;
   logic [ NUM_RAILS-1:0]                 overrun_event;
@@ -133,6 +138,10 @@ module nvr_ctrl
       .o_check_rail   (check_rail),
       .o_check_coef   (check_coef),
       .i_refuse       (refuse_global || (|refuse_rail) || (|refuse_coef)),
+      .o_peek_global  (peek_global),
+      .o_peek_rail    (peek_rail),
+      .o_peek_coef    (peek_coef),
+      .o_peek_phase   (peek_phase),
       .o_select_global(select_global),
       .o_select_rail  (select_rail),
       .o_select_coef  (select_coef),
@@ -159,7 +168,7 @@ module nvr_ctrl
       .i_rail_on           (rail_on),
       .o_refuse            (refuse_global),
       .o_has_healthy       (has_healthy),
-      .i_select            (select_global),
+      .i_peek              (peek_global),
       .i_write             (write && select_global),
       .i_read              (read && select_global),
       .i_offset            (offset),
@@ -197,7 +206,7 @@ module nvr_ctrl
         .i_check_strb        (i_pstrb[1:0]),
         .i_has_healthy       (has_healthy[r]),
         .o_refuse            (refuse_rail[r]),
-        .i_select            (select_rail[r]),
+        .i_peek              (peek_rail[r]),
         .i_write             (write && select_rail[r]),
         .i_offset            (offset),
         .i_wdata             (wdata),
@@ -212,6 +221,7 @@ module nvr_ctrl
         .o_fault_clear       (o_fault_clear[r]),
         .o_on                (rail_on[r]),
         .o_swap_pending      (swap_pending[r]),
+        .o_swap_done         (swap_done[r]),
         .o_slew_done_rise    (slew_done_rise[r]),
         .o_swap_done_rise    (swap_done_rise[r]),
         .o_overrun_event     (overrun_event[r]),
@@ -243,9 +253,9 @@ module nvr_ctrl
         .i_active_select(o_rail_cfg[r].bank_select),
         .i_swap_pending (swap_pending[r]),
         .i_bank_in_use  (i_bank_in_use[r]),
-        .i_swap_done    (i_swap_done[r]),
+        .i_swap_done    (swap_done[r]),
         .o_refuse       (refuse_coef[r]),
-        .i_select       (select_coef[r]),
+        .i_peek         (peek_coef[r]),
         .i_write        (write && select_coef[r]),
         .i_bank         (offset[6]),
         .i_index        (offset[5:2]),
@@ -261,7 +271,7 @@ module nvr_ctrl
     nvr_ctrl_phase u_phase (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_select    (select_phase[p]),
+        .i_peek      (peek_phase[p]),
         .i_write     (write && select_phase[p]),
         .i_offset    (offset[4:0]),
         .i_wdata     (wdata),

@@ -1,7 +1,8 @@
 // APB4 slave front end with one wait state.
-// The first access cycle decodes the address, checks every refusal rule and registers the
-// result. The second cycle raises o_pready, applies an accepted write at its closing edge and
-// returns read data muxed from the registered decode, so the large read mux starts at a flop.
+// The first access cycle decodes the address, checks every refusal rule, registers the result
+// and captures the read word, so o_prdata, o_pready and o_pslverr all come straight from flops.
+// The second cycle raises o_pready with that word and applies an accepted write at its closing
+// edge. A read therefore returns the contents as they were in the first access cycle.
 module nvr_ctrl_apb
   import nvr_pkg::*;
 #(
@@ -23,10 +24,14 @@ module nvr_ctrl_apb
     output logic [APB_DATA_W-1:0] o_prdata,
 
     // First access cycle, combinational
-    output logic                 o_check_global,
-    output logic [NUM_RAILS-1:0] o_check_rail,
-    output logic [NUM_RAILS-1:0] o_check_coef,
-    input  logic                 i_refuse,
+    output logic                  o_check_global,
+    output logic [ NUM_RAILS-1:0] o_check_rail,
+    output logic [ NUM_RAILS-1:0] o_check_coef,
+    input  logic                  i_refuse,
+    output logic                  o_peek_global,
+    output logic [ NUM_RAILS-1:0] o_peek_rail,
+    output logic [ NUM_RAILS-1:0] o_peek_coef,
+    output logic [NUM_PHASES-1:0] o_peek_phase,
 
     // Second access cycle, registered
     output logic                  o_select_global,
@@ -65,8 +70,10 @@ module nvr_ctrl_apb
   logic                   read_only;
   logic                   refuse;
 
+  logic                   peek;
   logic                   pready_r;
   logic                   pslverr_r;
+  logic [ APB_DATA_W-1:0] prdata_r;
   logic                   write_r;
   logic                   select_global_r;
   logic [  NUM_RAILS-1:0] select_rail_r;
@@ -137,11 +144,19 @@ module nvr_ctrl_apb
   assign o_check_rail = (first && i_pwrite) ? rail_hit : '0;
   assign o_check_coef = (first && i_pwrite) ? coef_hit : '0;
 
+  // Read selects of the first cycle, the block words meet in i_rdata
+  assign peek = first && !i_pwrite;
+  assign o_peek_global = peek && global_hit;
+  assign o_peek_rail = peek ? rail_hit : '0;
+  assign o_peek_coef = peek ? coef_hit : '0;
+  assign o_peek_phase = peek ? phase_hit : '0;
+
   // Access state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pready_r <= 1'b0;
       pslverr_r <= 1'b0;
+      prdata_r <= '0;
       write_r <= 1'b0;
       select_global_r <= 1'b0;
       select_rail_r <= '0;
@@ -150,6 +165,7 @@ module nvr_ctrl_apb
     end else begin
       pready_r  <= first;
       pslverr_r <= first && refuse;
+      prdata_r  <= (peek && mapped) ? i_rdata : '0;
       if (first) begin
         write_r <= i_pwrite;
         select_global_r <= global_hit && !refuse;
@@ -182,13 +198,13 @@ module nvr_ctrl_apb
   assign o_select_rail = select_rail_r;
   assign o_select_coef = select_coef_r;
   assign o_select_phase = select_phase_r;
-  assign o_offset = offset_r;
+  assign o_offset = pready_r ? offset_r : offset;
   assign o_wdata = wdata_r;
   assign o_strb = strb_r;
 
   assign o_pready = pready_r;
   assign o_pslverr = pslverr_r;
-  assign o_prdata = o_read ? i_rdata : '0;
+  assign o_prdata = prdata_r;
 
 `ifndef SYNTHESIS
   // Ready only in the second access cycle
@@ -207,6 +223,22 @@ module nvr_ctrl_apb
 
   a_refused_no_effect :
   assert property (@(posedge i_clk) o_pslverr |-> !o_write && !o_read && (o_prdata == '0));
+
+  // Read data only with ready, and exactly the word of the first cycle
+  a_prdata_with_ready :
+  assert property (@(posedge i_clk) !o_pready |-> (o_prdata == '0));
+
+  a_prdata_captured :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n && peek && mapped
+  ) |-> o_pready && (o_prdata == $past(
+      i_rdata
+  )));
+
+  a_peek_onehot :
+  assert property (@(posedge i_clk) $onehot0(
+      {o_peek_global, o_peek_rail, o_peek_coef, o_peek_phase}
+  ));
 
   a_select_onehot :
   assert property (@(posedge i_clk) $onehot0(

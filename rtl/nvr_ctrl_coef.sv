@@ -14,8 +14,8 @@ module nvr_ctrl_coef
     input  logic       i_swap_done,
     output logic       o_refuse,
 
-    // Second access cycle
-    input  logic                  i_select,
+    // Reads in the first access cycle, writes in the second
+    input  logic                  i_peek,
     input  logic                  i_write,
     input  logic                  i_bank,
     input  logic [           3:0] i_index,
@@ -49,13 +49,13 @@ module nvr_ctrl_coef
   end
 
   assign current = coef_r[i_bank][i_index[2:0]];
-  assign o_rdata = i_select ? APB_DATA_W'(current) : '0;
+  assign o_rdata = i_peek ? APB_DATA_W'(current) : '0;
   assign o_coef  = coef_r;
 
 `ifndef SYNTHESIS
   a_index_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_select || i_write) |-> (i_index < 4'(NUM_COEFS)));
+      (i_peek || i_write) |-> (i_index < 4'(NUM_COEFS)));
 
   // The active bank is never written
   a_active_bank_closed :

@@ -20,8 +20,8 @@ module nvr_ctrl_global
     output logic                  o_refuse,
     output logic [ NUM_RAILS-1:0] o_has_healthy,
 
-    // Second access cycle
-    input  logic                  i_select,
+    // Reads in the first access cycle, writes in the second
+    input  logic                  i_peek,
     input  logic                  i_write,
     input  logic                  i_read,
     input  logic [           7:0] i_offset,
@@ -76,6 +76,7 @@ module nvr_ctrl_global
   logic [     NUM_RAILS-1:0] has_healthy_r;
   logic [       LOG_PTR_W:0] log_count_q;
   logic                      log_pop_q;
+  logic                      log_ready_q;
   logic                      log_overflow_q;
 
   // Map check
@@ -174,7 +175,18 @@ module nvr_ctrl_global
       iso_clear_r <= (i_write && (i_offset == REG_PHASE_ISO[7:0])) ? ones[NUM_PHASES-1:0] : '0;
       log_overflow_clear_r <= i_write && (i_offset == REG_FAULT_LOG_STATUS[7:0])
           && ones[LOG_STATUS_OVERFLOW_BIT];
-      log_pop_r <= i_read && (i_offset == REG_FAULT_LOG[7:0]) && !i_log_empty;
+      log_pop_r <= i_read && (i_offset == REG_FAULT_LOG[7:0]) && log_ready_q;
+    end
+  end
+
+  // The read word is taken in the first access cycle, so a FAULT_LOG read pops only when the log
+  // had a record then. A record written into an empty log between the two cycles stays for the
+  // next read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_ready_q <= 1'b0;
+    end else begin
+      log_ready_q <= !i_log_empty;
     end
   end
 
@@ -264,7 +276,7 @@ module nvr_ctrl_global
     endcase
   end
 
-  assign o_rdata = i_select ? word : '0;
+  assign o_rdata = i_peek ? word : '0;
 
   // Outputs
   assign o_cfg.iadc_latency = iadc_latency_r;
@@ -305,6 +317,14 @@ module nvr_ctrl_global
 
   a_pop_needs_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log_pop_r |-> $past(!i_log_empty));
+
+  // A pop follows only a read whose first access cycle saw a record
+  a_pop_matches_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n, 2
+  ) && log_pop_r |-> $past(
+      !i_log_empty, 2
+  ));
 `endif
 
 endmodule

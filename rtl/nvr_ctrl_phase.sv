@@ -5,8 +5,8 @@ module nvr_ctrl_phase
     input logic i_clk,
     input logic i_rst_n,
 
-    // Second access cycle
-    input  logic                  i_select,
+    // Reads in the first access cycle, writes in the second
+    input  logic                  i_peek,
     input  logic                  i_write,
     input  logic [           4:0] i_offset,
     input  logic [APB_DATA_W-1:0] i_wdata,
@@ -86,15 +86,16 @@ module nvr_ctrl_phase
     end
   end
 
-  assign o_rdata = i_select ? word : '0;
+  assign o_rdata = i_peek ? word : '0;
   assign o_cfg.ioffset = ioffset_r;
   assign o_cfg.igain = igain_r;
   assign o_cfg.oc_limit = oc_limit_r;
   assign o_cfg.weight = weight_r;
 
 `ifndef SYNTHESIS
-  a_write_selected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> i_select);
+  // A read word is taken in a first access cycle, never beside a write
+  a_peek_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_peek |-> !i_write);
 `endif
 
 endmodule

@@ -18,8 +18,8 @@ module nvr_ctrl_rail
     input  logic                i_has_healthy,
     output logic                o_refuse,
 
-    // Second access cycle
-    input  logic                  i_select,
+    // Reads in the first access cycle, writes in the second
+    input  logic                  i_peek,
     input  logic                  i_write,
     input  logic [           7:0] i_offset,
     input  logic [APB_DATA_W-1:0] i_wdata,
@@ -36,6 +36,7 @@ module nvr_ctrl_rail
     output logic                       o_fault_clear,
     output logic                       o_on,
     output logic                       o_swap_pending,
+    output logic                       o_swap_done,
 
     // Interrupt events
     output logic o_slew_done_rise,
@@ -229,6 +230,7 @@ module nvr_ctrl_rail
   logic                             slew_done_r;
   logic                             fault_clear_r;
   logic                             slew_done_q;
+  logic                             swap_done;
   logic                             swap_done_q;
   logic        [     OVERRUN_W-1:0] overrun_q;
 
@@ -493,6 +495,9 @@ module nvr_ctrl_rail
       .o_average(telem_i)
   );
 
+  // Swap done as software sees it, low while a bank change waits for its commit
+  assign swap_done = i_swap_done && !o_swap_pending;
+
   // Interrupt events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -501,13 +506,13 @@ module nvr_ctrl_rail
       overrun_q   <= '0;
     end else begin
       slew_done_q <= slew_done_r;
-      swap_done_q <= i_swap_done;
+      swap_done_q <= swap_done;
       overrun_q   <= i_overrun_count;
     end
   end
 
   assign o_slew_done_rise = slew_done_r && !slew_done_q;
-  assign o_swap_done_rise = i_swap_done && !swap_done_q;
+  assign o_swap_done_rise = swap_done && !swap_done_q;
   assign o_overrun_event  = (i_overrun_count != overrun_q);
 
   // Read mux
@@ -526,7 +531,7 @@ module nvr_ctrl_rail
         word[STATUS_PROT_LSB+:STATUS_PROT_W] = i_prot_state;
         word[STATUS_COMMIT_PENDING_BIT] = pending_r;
         word[STATUS_SLEW_DONE_BIT] = slew_done_r;
-        word[STATUS_SWAP_DONE_BIT] = i_swap_done;
+        word[STATUS_SWAP_DONE_BIT] = swap_done;
         word[STATUS_ACTIVE_BANK_BIT] = i_active_bank;
         word[STATUS_ACTIVE_COUNT_LSB+:STATUS_ACTIVE_COUNT_W] = i_active_count;
         word[STATUS_ASSIGNED_COUNT_LSB+:STATUS_ASSIGNED_COUNT_W] = i_assigned_count;
@@ -554,7 +559,7 @@ module nvr_ctrl_rail
     endcase
   end
 
-  assign o_rdata = i_select ? word : '0;
+  assign o_rdata = i_peek ? word : '0;
 
   // Outputs
   assign o_cfg = active_r;
@@ -571,6 +576,7 @@ module nvr_ctrl_rail
   assign o_fault_clear = fault_clear_r;
   assign o_on = (state_r != RAIL_OFF);
   assign o_swap_pending = pending_r && (shadow_r.bank_select != active_r.bank_select);
+  assign o_swap_done = swap_done;
 
 `ifndef SYNTHESIS
   // Commit moves every active field in one cycle
@@ -615,6 +621,21 @@ module nvr_ctrl_rail
   a_period_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (shadow_r.period >= PERIOD_W'(PERIOD_MIN)) && (shadow_r.period <= PERIOD_W'(PERIOD_MAX)));
+  // Swap done stays low from a bank change request until the old bank is free
+  a_swap_done_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_swap_pending |-> !swap_done);
+
+  a_swap_done_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (active_r.bank_select != $past(
+      active_r.bank_select
+  )) |-> !swap_done);
+
+  // Once the commit leaves pending, STATUS shows the new bank
+  a_status_bank_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !pending_r |-> (i_active_bank == active_r.bank_select));
 `endif
 
 endmodule

@@ -194,8 +194,11 @@ module nvr_phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_count_r   <= '0;
-      assigned_count_r <= '0;
-      healthy_count_r  <= '0;
+      // Every phase resets assigned to rail 0
+      assigned_count_r    <= '0;
+      healthy_count_r     <= '0;
+      assigned_count_r[0] <= COUNT_W'(NUM_PHASES);
+      healthy_count_r[0]  <= COUNT_W'(NUM_PHASES);
       no_phase_r       <= '0;
     end else begin
       for (int r = 0; r < NUM_RAILS; r++) begin

@@ -169,6 +169,29 @@ module nvr_comp_formal
     assert property (@(posedge i_clk) !checking_r || !i_rst_n || !tracking_r ||
                      (issued_r <= COUNT_W'(NUM_COEFS)));
 
+    // Swap done only when no partial and no output in flight uses the inactive bank
+    a_swap_done_free :
+    assert property (@(posedge i_clk) !checking_r || !i_rst_n || !swap_done[rail] ||
+                     (!bank_in_use[rail][!active_bank[rail]] &&
+                      (u_dut.g_rail[rail].u_rail.pend_bank_r == active_bank[rail]) &&
+                      (!u_dut.g_rail[rail].u_rail.inflight_r ||
+                       (u_dut.g_rail[rail].u_rail.cur_bank_r == active_bank[rail]))));
+
+    // Swap done is low in the cycle after the active bank changes, bank 0 after reset
+    logic bank_q;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bank_q <= 1'b0;
+      end else begin
+        bank_q <= i_rail_cfg[rail].bank_select;
+      end
+    end
+
+    a_swap_done_after_change :
+    assert property (@(posedge i_clk) !checking_r || !i_rst_n || first_r ||
+                     (bank_q == i_rail_cfg[rail].bank_select) || !swap_done[rail]);
+
     // The next update starts only after the last one issued everything
     a_start_after_update :
     assert property (@(posedge i_clk) !checking_r || !i_rst_n || !start || !tracking_r ||
