@@ -265,8 +265,9 @@ class Sample:
     start: int
     value: int
     target: int
-    droop: list
+    droop: int
     banks: list
+    config: CompConfig
     replaced: bool = False
     optional: bool = False
 
@@ -281,7 +282,11 @@ class RailModel:
         self.direct = {"CTRL": 0, "VADC_TIMEOUT": 0x80, "HICCUP": 0x40, "TELEM_CFG": 4}
         self.coef = [[0] * NUM_COEFS, [0] * NUM_COEFS]
         self.commit_request = None
+        self.write_commit = None
         self.commits = []
+        self.above = 0
+        self.below = 0
+        self.count_expect = None
         self.state = RAIL_OFF
         self.state_cycle = 0
         self.comp = CompensatorRail()
@@ -296,7 +301,7 @@ class RailModel:
         self.overrun_certain = True
         self.swap = None
         self.last_commit = -1000
-        self.slews = {}
+        self.slew = None
         self.last_start = -1000
         self.uv_run = 0
         self.window_ov = self.active["OV"] & 0xFFF
@@ -312,14 +317,6 @@ class RailModel:
 
     def active_bank(self):
         return self.active["BANK"] & 1
-
-    def configs_between(self, first, last):
-        """Active settings that may apply between two cycles."""
-        configs = [self.cfg_at(first)]
-        for cycle, regs in self.commits:
-            if first < cycle <= last:
-                configs.append(CompConfig.from_regs(regs))
-        return configs
 
     def cfg_at(self, cycle):
         regs = self.commits_before(cycle)
@@ -370,9 +367,9 @@ class TraceModel:
         self.low_fall = [None] * self.num_phases
         self.expect_isolation = {}
         self.active_count = [0] * self.num_rails
-        self.count_changes = [[] for _ in range(self.num_rails)]
-        self.rail_currents = [[] for _ in range(self.num_rails)]
         self.expected_records = []
+        self.isolation_unknown = False
+        self.driven = False
         self.time_offset = None
         self.reset_cycle = cycle
         self.last_cycle = cycle
@@ -382,7 +379,7 @@ class TraceModel:
     def decode(self, addr):
         """Return (kind, index, offset) or None for an unmapped address."""
         if addr & 3:
-            return ("unaligned", 0, addr)
+            return None
         if addr < RAIL_BASE:
             if addr <= REG_TIME:
                 return ("global", 0, addr)
@@ -446,10 +443,6 @@ class TraceModel:
             check.ok(err == 1, f"W @{cycle} addr 0x{addr:03x}: unmapped, expected PSLVERR, seen {err}")
             return
         kind, index, offset = where
-        if kind == "unaligned":
-            check.note(f"W @{cycle} addr 0x{addr:03x}: unaligned address, not checked")
-            return
-
         if kind == "global":
             self.global_write(cycle, offset, data, mask, err)
         elif kind == "rail":
@@ -528,6 +521,9 @@ class TraceModel:
             self.global_regs[offset] = ((self.global_regs[offset] & ~mask) | (data & mask)) & 0xFF0F
         elif offset == REG_DEAD_CFG:
             self.global_regs[offset] = ((self.global_regs[offset] & ~mask) | (data & mask)) & 0xFF03FF
+            # The model does not predict dead-phase isolations, so healthy counts go unchecked
+            if self.global_regs[offset] & 0x3FF:
+                self.isolation_unknown = True
 
     def rail_write(self, cycle, rail, index, offset, data, mask, err):
         name, access, wmask, _ = RAIL_REGS[offset]
@@ -554,11 +550,18 @@ class TraceModel:
             new = ((rail.direct["CTRL"] & ~mask) | (data & mask)) & wmask
             sets_enable = (new & 1) and not enable_before
             refuse = bool(sets_enable) and self.healthy_assigned(index) == 0
-            check.ok(err == int(refuse), f"{label} 0x{data:x}: expected PSLVERR {int(refuse)}, seen {err}")
+            if sets_enable and self.isolation_unknown:
+                check.note(f"{label}: healthy count unknown after dead-phase checks, refusal not judged")
+            else:
+                check.ok(err == int(refuse), f"{label} 0x{data:x}: expected PSLVERR {int(refuse)}, seen {err}")
             if err:
                 return
             rail.direct["CTRL"] = new
-            if (data & mask) >> 8 & 1 and rail.commit_request is None:
+            if (data & mask) >> 8 & 1 and rail.state == RAIL_OFF:
+                # An off rail takes its shadow at the edge that ends the write
+                self.commit(cycle + 1, index)
+                rail.write_commit = cycle + 1
+            elif (data & mask) >> 8 & 1 and rail.commit_request is None:
                 rail.commit_request = cycle
             if enable_before and not (new & 1) and rail.commit_request is not None:
                 rail.commit_request = cycle
@@ -575,12 +578,9 @@ class TraceModel:
                      f"and zero, seen err {err} data 0x{data:x}")
             return
         kind, index, offset = where
-        if kind == "unaligned":
-            return
         if not check.ok(err == 0, f"R @{cycle} addr 0x{addr:03x}: expected no PSLVERR, seen {err}"):
             return
         expected = None
-        choices = None
         if kind == "global":
             if offset == REG_ID:
                 expected = ID_VALUE
@@ -596,7 +596,9 @@ class TraceModel:
             rail = self.rails[index]
             name, access, _, _ = RAIL_REGS[offset]
             if access == "S":
-                choices = {rail.shadow[name], rail.active[name]}
+                expected = rail.shadow[name]
+            elif name == "STATUS":
+                self.check_status(cycle, index, data)
             elif name == "CTRL":
                 pending = int(rail.commit_request is not None)
                 expected = rail.direct["CTRL"] | (pending << 8)
@@ -613,11 +615,39 @@ class TraceModel:
             name, access, _, _ = PHASE_REGS[offset]
             if access == "RW":
                 expected = self.phase_regs[index][offset]
+            elif name == "TRIM":
+                self.check_trim(cycle, index, data)
         if expected is not None:
             check.ok(data == expected, f"R @{cycle} addr 0x{addr:03x}: expected 0x{expected:x}, seen 0x{data:x}")
-        elif choices is not None:
-            check.ok(data in choices, f"R @{cycle} addr 0x{addr:03x}: expected one of "
-                     f"{sorted(hex(c) for c in choices)}, seen 0x{data:x}")
+
+    def assigned(self, rail_index):
+        assign = self.global_regs[REG_PHASE_ASSIGN]
+        return sum(1 for phase in range(self.num_phases)
+                   if (assign >> phase) & 1 and self.phase_rail(phase) == rail_index)
+
+    def check_status(self, cycle, index, data):
+        label = f"R @{cycle} rail {index} STATUS 0x{data:08x}"
+        assigned = self.assigned(index)
+        self.check.ok((data >> 20) & 0xF == assigned, f"{label}: assigned count, expected {assigned}")
+        healthy = self.healthy_assigned(index)
+        if self.isolation_unknown or self.driven:
+            # Current ADC timeouts and dead phases are not predicted, so they can only lower the count
+            self.check.ok((data >> 24) & 0xF <= healthy, f"{label}: healthy count, expected {healthy} at most")
+        else:
+            self.check.ok((data >> 24) & 0xF == healthy, f"{label}: healthy count, expected {healthy}")
+        self.check.ok(data & 0xF000F0C8 == 0, f"{label}: reserved bits set")
+
+    def check_trim(self, cycle, phase, data):
+        label = f"R @{cycle} phase {phase} TRIM 0x{data:x}"
+        self.check.ok(data >> 12 == 0, f"{label}: bits above 11 set")
+        trim = to_signed(data, 12)
+        rail = self.rails[self.phase_rail(phase)]
+        share = rail.commits_before(cycle - 1)["SHARE"]
+        if not (share >> 28) & 1 or self.isolated[phase]:
+            self.check.ok(trim == 0, f"{label}: sharing off or phase isolated, expected 0")
+        else:
+            bound = min((share >> 16) & 0xFFF, 2047)
+            self.check.ok(abs(trim) <= bound, f"{label}: trim {trim} beyond BOUND {bound}")
 
     # Fault log
 
@@ -650,6 +680,12 @@ class TraceModel:
 
     # Rail events
 
+    def logged_commit(self, cycle, index):
+        rail = self.rails[index]
+        if rail.commit_request is None and rail.write_commit == cycle:
+            return
+        self.commit(cycle, index)
+
     def commit(self, cycle, index):
         rail = self.rails[index]
         old_bank = rail.active_bank()
@@ -665,12 +701,17 @@ class TraceModel:
         rail.window_ov = max(rail.window_ov, ov)
         rail.window_uv = min(rail.window_uv, uv)
         rail.window_wide = True
+        if rail.state == RAIL_OFF:
+            rail.window_ov = ov
+            rail.window_uv = uv
+            rail.window_wide = False
 
     def state_change(self, cycle, index, state):
         rail = self.rails[index]
         previous = rail.state
         rail.state = state
         rail.state_cycle = cycle
+        self.driven = self.driven or state != RAIL_OFF
         if state in (RAIL_OFF, RAIL_FAULT) or (state == RAIL_SOFT_START and previous != RAIL_SOFT_START):
             for sample in rail.pending:
                 sample.optional = True
@@ -682,10 +723,10 @@ class TraceModel:
             rail.droop_cycle = -100
             rail.next_banks = [rail.bank_at(cycle)]
             rail.free_at = cycle
-            rail.slews = {delta: (0, cycle + delta) for delta in range(-2, 3)}
+            rail.slew = (0, cycle)
             rail.uv_run = 0
         if state in (RAIL_OFF, RAIL_FAULT):
-            rail.slews = {}
+            rail.slew = None
         if state == RAIL_FAULT:
             rail.comp.clear()
             if rail.ov_seen is not None:
@@ -708,13 +749,15 @@ class TraceModel:
         rail.droop_old = rail.droop
         rail.droop = droop_codes(rail.active["DROOP"], current)
         rail.droop_cycle = cycle
-        self.rail_currents[index].append((cycle, current))
+        self.phase_rule(cycle, index, current)
 
     def sample(self, cycle, index, value, target, raw_values):
         rail = self.rails[index]
         check = self.check
 
         # Trim
+        # Which of the four sense cycles reads the active VTRIM is left open, so a commit inside
+        # that window allows the trim before or after it.
         if raw_values:
             trims = set()
             for regs in (rail.commits_before(cycle - SENSE_CYCLES), rail.active):
@@ -737,12 +780,7 @@ class TraceModel:
             check.note(f"E @{cycle} rail {index}: sample in the cycle of a state change")
 
         # Droop in force at hand-over
-        if cycle - rail.droop_cycle >= DROOP_SETTLE or rail.droop == rail.droop_old:
-            droops = [rail.droop]
-        elif cycle == rail.droop_cycle:
-            droops = [rail.droop_old]
-        else:
-            droops = [rail.droop, rail.droop_old]
+        droop = rail.droop if cycle - rail.droop_cycle >= DROOP_SETTLE else rail.droop_old
 
         # Hold rule
         start = cycle
@@ -768,8 +806,9 @@ class TraceModel:
             check.note(f"E @{cycle} rail {index}: {cycle - rail.last_start} cycles after the previous "
                        f"start, hold uncertain")
 
-        sample = Sample(cycle - SENSE_CYCLES, cycle, start, value, target, droops, rail.next_banks,
-                        optional=edge)
+        target = self.model_target(cycle, index, target)
+        sample = Sample(cycle - SENSE_CYCLES, cycle, start, value, target, droop, rail.next_banks,
+                        rail.cfg_at(cycle), optional=edge)
         if start > cycle:
             rail.held = sample
         else:
@@ -780,33 +819,34 @@ class TraceModel:
 
         # Bank for the next output
         banks = [rail.bank_at(start)]
-        for commit_cycle, regs in rail.commits:
-            if abs(commit_cycle - start) <= (1 if start == cycle else BUSY_MAX - BUSY_MIN):
-                if (regs["BANK"] & 1) not in banks:
+        if start > cycle:
+            # The busy time is only known to be about 18 cycles, so a held sample may start a few
+            # cycles either side of our estimate. A bank commit in that spread allows both banks.
+            for commit_cycle, regs in rail.commits:
+                if abs(commit_cycle - start) <= BUSY_MAX - BUSY_MIN and (regs["BANK"] & 1) not in banks:
                     banks.append(regs["BANK"] & 1)
         rail.next_banks = banks
         if rail.swap == "committed":
             rail.swap = "started"
             sample.ends_swap = True
 
-        # Slewed target
-        self.check_target(cycle, index, target)
-
     def slew_advance(self, rail, cycle):
-        """Move every alignment candidate of the slewed target up to a cycle."""
+        """Move the slewed target up to a cycle."""
+        if rail.slew is None:
+            return
+        frac, at = rail.slew
+        steps = cycle - at
+        if steps <= 0:
+            return
         rate = rail.active["SLEW"]
         goal = rail.active["VTARGET"] << 16
-        for delta, (frac, at) in list(rail.slews.items()):
-            steps = cycle + delta - at
-            if steps <= 0:
-                continue
-            if rate == 0 or abs(goal - frac) <= rate * steps:
-                frac = goal
-            elif frac < goal:
-                frac += rate * steps
-            else:
-                frac -= rate * steps
-            rail.slews[delta] = (frac, cycle + delta)
+        if rate == 0 or abs(goal - frac) <= rate * steps:
+            frac = goal
+        elif frac < goal:
+            frac += rate * steps
+        else:
+            frac -= rate * steps
+        rail.slew = (frac, cycle)
 
     def slew_commit(self, cycle, rail):
         previous = rail.commits[-2][1] if len(rail.commits) >= 2 else rail.initial_active
@@ -815,18 +855,17 @@ class TraceModel:
         self.slew_advance(rail, cycle)
         rail.active = saved
 
-    def check_target(self, cycle, index, target):
+    def model_target(self, cycle, index, target):
+        """Integer part of the slewed target in a cycle, checked against the trace."""
         rail = self.rails[index]
-        if not rail.slews:
-            return
+        if rail.slew is None:
+            return target
         self.slew_advance(rail, cycle)
-        matching = {delta: value for delta, value in rail.slews.items() if value[0] >> 16 == target}
-        seen = sorted({value[0] >> 16 for value in rail.slews.values()})
-        if self.check.ok(bool(matching), f"E @{cycle} rail {index}: slewed target {target}, "
-                         f"expected one of {seen}"):
-            rail.slews = matching
-        else:
-            rail.slews = {}
+        expected = rail.slew[0] >> 16
+        if not self.check.ok(expected == target, f"E @{cycle} rail {index}: slewed target {target}, "
+                             f"expected {expected}"):
+            rail.slew = None
+        return expected
 
     def check_window(self, cycle, index, value):
         rail = self.rails[index]
@@ -851,7 +890,8 @@ class TraceModel:
             elif value >= max(uv_new, rail.window_uv):
                 rail.uv_run = 0
         target = rail.active["VTARGET"]
-        slew_done = any(frac == target << 16 for frac, _ in rail.slews.values())
+        self.slew_advance(rail, cycle)
+        slew_done = rail.slew is not None and rail.slew[0] == target << 16
         if rail.window_wide and uv_new <= value <= ov_new and slew_done:
             rail.window_ov = ov_new
             rail.window_uv = uv_new
@@ -871,22 +911,19 @@ class TraceModel:
                  f"from the strobe at {sample.raw_cycle}")
 
         candidates = []
-        configs = rail.configs_between(sample.start, cycle)
-        for droop in sample.droop:
-            error = sat(sample.target - droop - sample.value, 16)
-            for bank in sample.banks:
-                for cfg in configs:
-                    trial = rail.comp.copy()
-                    result = trial.step(error, rail.coef[bank], cfg)
-                    candidates.append((result, trial, droop, bank))
+        error = sat(sample.target - sample.droop - sample.value, 16)
+        for bank in sample.banks:
+            trial = rail.comp.copy()
+            result = trial.step(error, rail.coef[bank], sample.config)
+            candidates.append((result, trial, bank))
         match = [c for c in candidates if c[0].duty == value]
         if match:
-            result, state, droop, bank = match[0]
+            result, state, bank = match[0]
             check.ok(True, "")
         else:
-            result, state, droop, bank = candidates[0]
+            result, state, bank = candidates[0]
             check.ok(False, f"D @{cycle} rail {index}: duty {value}, expected {result.duty} "
-                     f"(sample {sample.value} at {sample.entry}, T {sample.target}, D {droop}, "
+                     f"(sample {sample.value} at {sample.entry}, T {sample.target}, D {sample.droop}, "
                      f"e {result.error}, bank {bank}, u {result.output})")
         rail.comp = state
         rail.duties.append((cycle, value, result.ontime, latency))
@@ -935,7 +972,10 @@ class TraceModel:
                 forced = not enable or low or self.isolated[phase] or rail.state not in (RAIL_SOFT_START, RAIL_RUN)
                 if not forced:
                     check.ok(width >= min_on, f"{label}: pulse of {width} below MIN_ON {min_on}")
-                    self.check_width(cycle, phase, rail, width)
+                    # Overcurrent cuts are not predicted, so with a limit below full scale only the
+                    # upper width bound holds
+                    cut = self.phase_regs[phase][0x04] < 0x3FF
+                    self.check_width(cycle, phase, rail, width, cut)
             if low:
                 check.ok(False, f"{label}: high to low without dead time")
         if low and not before[1]:
@@ -951,7 +991,7 @@ class TraceModel:
             return rail.commits[-2][1]["PERIOD"]
         return rail.initial_active["PERIOD"]
 
-    def check_width(self, cycle, phase, rail, width):
+    def check_width(self, cycle, phase, rail, width, cut=False):
         """A pulse lies within the on-times that were in force during its period."""
         period = rail.active["PERIOD"]
         window_start = self.rise[phase] - period
@@ -969,6 +1009,7 @@ class TraceModel:
         longest = period + (period >> 2)
         low = max(min((min(ontimes) - bound) >> 4, longest - min_off), min_on)
         high = max(min(((max(ontimes) + bound) >> 4) + 1, longest - min_off), min_on)
+        low = 0 if cut else low
         self.check.ok(low <= width <= high, f"P @{cycle} phase {phase}: width {width} outside "
                       f"{low}..{high} from on-times {min(ontimes)}..{max(ontimes)}")
 
@@ -982,8 +1023,15 @@ class TraceModel:
                 self.add_record(cycle, FAULT_STAGE, rail, phase)
 
     def count_change(self, cycle, index, count):
+        rail = self.rails[index]
+        before = self.active_count[index]
         self.active_count[index] = count
-        self.count_changes[index].append((cycle, count))
+        if rail.count_expect is not None:
+            direction = rail.count_expect[0]
+            if (count - before) * direction > 0:
+                self.check.ok(True, "")
+                rail.count_expect = None
+        rail.above = rail.below = 0
 
     def advance(self, cycle):
         """Checks that fall due before the given cycle."""
@@ -1014,50 +1062,49 @@ class TraceModel:
 
     # Phase count rule
 
-    def check_phase_counts(self):
-        for index, rail in enumerate(self.rails):
-            ctrl = rail.active["PHASE_CTRL"]
-            if not (ctrl >> 24) & 1:
-                continue
-            level = rail.active["PHASE_LEVEL"]
-            add_level = level & 0xFFFF
-            shed_level = level >> 16
-            debounce = (ctrl >> 8) & 0xFF
-            changes = self.count_changes[index]
-            currents = self.rail_currents[index]
-            count = 0
-            above = 0
-            below = 0
-            for position, (cycle, current) in enumerate(currents):
-                before = [n for c, n in changes if c <= cycle]
-                if before:
-                    count = before[-1]
-                if count == 0:
-                    above = below = 0
-                    continue
-                above = above + 1 if current > count * add_level else 0
-                below = below + 1 if current < (count - 1) * shed_level else 0
-                limit = currents[position + 1][0] if position + 1 < len(currents) else None
-                later = [n for c, n in changes if c > cycle and (limit is None or c <= limit)]
-                if above >= max(debounce, 1) and count < ((ctrl >> 4) & 0xF):
-                    if limit is not None:
-                        self.check.ok(any(n > count for n in later),
-                                      f"I @{cycle} rail {index}: {above} boundaries above {count} x "
-                                      f"{add_level}, no phase added")
-                    above = below = 0
-                elif below >= max(debounce, 1) and count > (ctrl & 0xF):
-                    if limit is not None:
-                        self.check.ok(any(n < count for n in later),
-                                      f"I @{cycle} rail {index}: {below} boundaries below {count - 1} x "
-                                      f"{shed_level}, no phase shed")
-                    above = below = 0
+    def phase_rule(self, cycle, index, current):
+        """Add and shed decisions of one boundary, judged at the next one."""
+        rail = self.rails[index]
+        if rail.count_expect is not None:
+            direction, count, seen = rail.count_expect
+            word = "added" if direction > 0 else "shed"
+            self.check.ok(False, f"I @{seen} rail {index}: debounce met at N {count}, no phase {word} "
+                          f"by the next boundary")
+            rail.count_expect = None
 
-    def finish(self):
+        # The boundary that brings a commit or the entry to run may be judged with either
+        # setting, so we restart the count there and never expect a decision early.
+        regs = rail.commits_before(cycle)
+        ctrl = regs["PHASE_CTRL"]
+        count = self.active_count[index]
+        half = regs["PERIOD"] // 2
+        settled = (rail.state == RAIL_RUN and cycle - rail.state_cycle >= half
+                   and cycle - rail.last_commit >= half)
+        if not settled or not (ctrl >> 24) & 1 or count == 0:
+            rail.above = rail.below = 0
+            return
+
+        level = regs["PHASE_LEVEL"]
+        add_level = level & 0xFFFF
+        shed_level = level >> 16
+        debounce = max((ctrl >> 8) & 0xFF, 1)
+        phase_max = max((ctrl >> 4) & 0xF, 1)
+        phase_min = min(max(ctrl & 0xF, 1), phase_max)
+        above = current > count * add_level
+        below = not above and current < (count - 1) * shed_level
+        rail.above = rail.above + 1 if above else 0
+        rail.below = rail.below + 1 if below else 0
+        if rail.above >= debounce and count < phase_max and self.healthy_assigned(index) > count:
+            rail.count_expect = (1, count, cycle)
+        elif rail.below >= debounce and count > phase_min:
+            rail.count_expect = (-1, count, cycle)
+
+    def finish(self, end):
+        """Samples still in flight at a reset or at the end of the trace are dropped."""
         for index, rail in enumerate(self.rails):
             for sample in rail.pending:
-                if not sample.optional and self.last_cycle - sample.raw_cycle > LATENCY_LIMIT:
+                if not sample.optional and end - sample.raw_cycle > LATENCY_LIMIT:
                     self.check.ok(False, f"E @{sample.entry} rail {index}: sample produced no duty")
-        self.check_phase_counts()
 
     # Replay
 
@@ -1072,7 +1119,7 @@ class TraceModel:
             cycle = values[0]
             self.advance(cycle)
             if kind == "X":
-                self.finish()
+                self.finish(cycle)
                 self.reset(cycle)
                 raw = [deque(maxlen=8) for _ in range(self.num_rails)]
             elif kind == "W":
@@ -1090,7 +1137,7 @@ class TraceModel:
             elif kind == "D":
                 self.duty(cycle, values[1], values[2])
             elif kind == "C":
-                self.commit(cycle, values[1])
+                self.logged_commit(cycle, values[1])
             elif kind == "S":
                 self.state_change(cycle, values[1], values[2])
             elif kind == "N":
@@ -1101,8 +1148,9 @@ class TraceModel:
                 self.stage_fault_event(cycle, values[1], values[2])
             else:
                 self.check.ok(False, f"line {number}: unknown event {kind}")
-        self.advance(self.last_cycle + 100)
-        self.finish()
+        end = self.last_cycle
+        self.advance(end + 100)
+        self.finish(end)
         return self.check
 
 

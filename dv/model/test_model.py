@@ -185,12 +185,74 @@ def test_hold():
     expect(check.failed == 1, "a wrong overrun count is found")
 
 
+def failures(lines, rails=2, phases=12):
+    return TraceModel(rails, phases).replay(lines).failed
+
+
+def test_registers():
+    """Shadow read-back, unaligned addresses, STATUS counts and the share trim."""
+    expect(failures(["R 10 0x105 0x0 1"]) == 0, "unaligned read refused")
+    expect(failures(["R 10 0x105 0x0 0"]) == 1, "unaligned read accepted is found")
+    expect(failures(["W 10 0x10e 0x1 15 0"]) == 1, "unaligned write accepted is found")
+    shadow = ["W 10 0x10c 0x640 15 0", "R 13 0x10c 0x640 0"]
+    expect(failures(shadow) == 0, "shadow read-back")
+    expect(failures([shadow[0], "R 13 0x10c 0x0 0"]) == 1, "active copy read back is found")
+    expect(failures(["R 10 0x104 0x0cc00600 0", "R 13 0x204 0x0 0"]) == 0, "counts after reset")
+    expect(failures(["R 10 0x104 0x0cc00600 0"], 1, 4) == 2, "small build counts differ")
+    expect(failures(["R 10 0x104 0x04400600 0"], 1, 4) == 0, "small build counts")
+    expect(failures(["W 10 0x014 0xf 15 0", "R 13 0x104 0x08800600 0", "R 16 0x204 0x04400000 0"]) == 0,
+           "counts follow the map")
+    expect(failures(["R 10 0x818 0x0 0"]) == 0, "trim zero with sharing off")
+    expect(failures(["R 10 0x818 0x5 0"]) == 1, "trim with sharing off is found")
+    share = ["W 10 0x138 0x10100000 15 0", "W 13 0x100 0x100 2 0", "C 14 0"]
+    expect(failures(share + ["R 20 0x818 0xff0 0"]) == 0, "negative trim inside BOUND")
+    expect(failures(share + ["R 20 0x818 0xfe0 0"]) == 1, "trim beyond BOUND is found")
+
+
+def running_rail(phase_ctrl, count):
+    """Rail 0 in run with AUTO add and shed and a given active count."""
+    return [f"W 10 0x130 0x{phase_ctrl:x} 15 0", "W 13 0x134 0x006403e8 15 0", "W 16 0x100 0x101 3 0",
+            "C 17 0", "S 17 0 1", f"N 17 0 {count}", "S 500 0 2"]
+
+
+def test_phase_rule():
+    currents = [f"I {1200 + 600 * k} 0 -5" for k in range(4)]
+    expect(failures(running_rail(0x010401C0, 1) + currents) == 0, "PHASE_MIN 0 acts as 1")
+    expect(failures(running_rail(0x010401C0, 2) + currents) >= 1, "missing shed is found")
+    shed = running_rail(0x010401C0, 2) + currents[:1] + ["N 1210 0 1"] + currents[1:]
+    expect(failures(shed) == 0, "shed at the next boundary")
+    manual = running_rail(0x000401C0, 2) + ["W 1000 0x130 0x010401c0 15 0"] + currents
+    expect(failures(manual) == 0, "AUTO written but not committed")
+    soft = running_rail(0x010401C0, 2)[:-1] + currents
+    expect(failures(soft) == 0, "no shed in soft start")
+
+
+def test_trace_ends():
+    lines = ["W 10 0x100 0x101 3 0", "C 11 0", "S 11 0 1", "V 100 0 1600", "E 104 0 1600 0", "D 119 0 0",
+             "V 200 0 1600", "E 204 0 1600 0"]
+    expect(failures(lines + ["R 230 0x000 0x4e565200 0"]) == 0, "sample in flight at the end")
+    expect(failures(lines + ["R 260 0x000 0x4e565200 0"]) == 1, "sample without duty is found")
+    expect(failures(lines + ["X 215", "R 300 0x000 0x4e565200 0"]) == 0, "reset drops the sample")
+
+
+def test_droop_timing():
+    lines = ["W 5 0x440 0x100000 15 0", "W 6 0x13c 0x1 15 0", "W 8 0x114 0x8000 15 0",
+             "W 11 0x10c 0x640 15 0", "W 16 0x100 0x101 3 0", "C 17 0", "S 17 0 1", "I 100 0 100",
+             "V 99 0 1500", "E 103 0 1500 1600", "V 200 0 1500", "E 204 0 1500 1600"]
+    expect(failures(lines + ["D 118 0 400", "D 219 0 200"]) == 0, "droop from 4 cycles after the current")
+    expect(failures(lines + ["D 118 0 200", "D 219 0 200"]) == 1, "early droop is found")
+
+
 def main():
     test_arithmetic()
     test_first_output()
     test_clamps_and_boost()
     test_replay()
     test_hold()
+    test_registers()
+    test_phase_rule()
+    test_trace_ends()
+    test_droop_timing()
     print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed")
     return 1 if RESULTS["failed"] else 0
 
