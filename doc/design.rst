@@ -287,14 +287,16 @@ is clamped to 4095.
 Voltage ADC timeout
 ~~~~~~~~~~~~~~~~~~~
 
-The timeout follows the oldest unanswered request. If a request is issued in cycle ``R`` and no
-strobe arrives in cycles ``R+1`` to ``R+T`` (``T`` from ``VADC_TIMEOUT``), ``vadc_timeout``
-pulses in cycle ``R+T+1``. Further requests while one is outstanding do not restart the count.
-Any accepted strobe clears the outstanding state, except that a request issued in the same cycle
-as the strobe stays outstanding, because the ADC cannot answer a request in the cycle it is
-made. There is one pulse per outstanding episode, and it is raised only in soft start and run.
-A request that went unanswered during a fault is still outstanding when a hiccup restarts the
-rail, so a dead ADC trips again at once. The state is cleared while the rail is off.
+The timeout follows the oldest unanswered request. Two request slots hold the outstanding
+requests, oldest first, each with its own age. If a request is issued in cycle ``R`` and no
+strobe answers it in cycles ``R+1`` to ``R+T`` (``T`` from ``VADC_TIMEOUT``), ``vadc_timeout``
+pulses in cycle ``R+T+1``, once for that request. Each accepted strobe answers the oldest
+outstanding request, and a request issued in the same cycle as a strobe stays outstanding,
+because the ADC cannot answer a request in the cycle it is made. Requests are tracked only in
+soft start and run, so every soft start begins with nothing outstanding. A third outstanding
+request waits in a small count and starts its age only when a slot frees, so its timeout can be
+late but is never lost. The timing is exact while the ADC latency is under two request spacings
+(50 cycles at the closest grid).
 ``VADC_TIMEOUT = 0`` turns the check off, as a zero ``DEAD_RIPPLE`` does for dead-phase
 detection.
 
@@ -372,8 +374,9 @@ Current ADC timeout
 
 Each phase counts the cycles since its last strobe. ``iadc_timeout`` is a level that is high
 from cycle ``s + T + 1``, where ``s`` is the last strobe and ``T`` is ``IADC_TIMEOUT``, and falls
-in the cycle after the next strobe. It is only raised while the phase is waking, active or
-shedding.
+in the cycle after the next strobe, whatever the phase state. Protection applies the wake rule:
+it isolates a phase only after ``T`` cycles of silence that were all spent waking, active or
+shedding, and it refuses a clear while the level is high.
 ``IADC_TIMEOUT = 0`` turns the check off.
 
 Compensator
@@ -988,7 +991,9 @@ Isolation
 
 An isolation sets ``isolated`` and records its cause (the lowest fault code if several arrive in
 one cycle). It stays set until a ``PHASE_ISO`` clear arrives in a cycle where the stage fault and
-the current ADC timeout are both low and no new fault is detected. A clear and a fault in the
+the current ADC silence level are both low and no new fault is detected. Dead-phase checks only
+see periods with a nonzero high time of at least ``DEAD_MIN_ON``, so a skipped period never
+counts as dead. A clear and a fault in the
 same cycle leave the phase isolated. ``iso_event`` pulses in the cycle ``isolated`` rises. A
 stage fault isolates a phase in any state, even an unused one, because the flag says the stage
 itself is unsafe.

@@ -477,7 +477,10 @@ current ADC timeout        no strobe for ``IADC_TIMEOUT`` cycles while the     i
 =========================  ==================================================  ===================
 
 Dead-phase detection uses each period's valley and peak captures of a phase that was high for at
-least ``DEAD_MIN_ON`` cycles in that period. If neither capture is clipped (code 0 or 1023), the
+least ``DEAD_MIN_ON`` cycles, and at least one cycle, in that period, so a skipped period never
+counts as dead. Current ADC silence counts from the later of the last strobe and the phase's
+wake, so a phase whose ADC was silent while it was off is isolated only after ``IADC_TIMEOUT``
+cycles of waking, active or shedding. If neither capture is clipped (code 0 or 1023), the
 period is dead when ``peak - valley < DEAD_RIPPLE``. If both captures are clipped at the same end,
 the decision waits for the next capture of every other active phase of the rail. The period is
 dead if any of those is unclipped, and decides nothing if all are clipped, so a load release
@@ -489,7 +492,8 @@ Phase isolation
 
 An isolated phase has high, low and enable low from the cycle after detection, whatever else is
 requested, until software clears it in ``PHASE_ISO``. A clear while the cause is still present
-(stage fault high, or current ADC still silent) has no effect. A cleared phase is off, healthy
+(stage fault high, or current ADC still silent) has no effect. The current ADC counts as silent
+when it has sent no strobe for ``IADC_TIMEOUT`` cycles, whatever the phase state. A cleared phase is off, healthy
 and unused. Isolations survive hiccups.
 
 Rail faults
@@ -506,13 +510,17 @@ voltage ADC timeout   no answer within ``VADC_TIMEOUT`` cycles of the oldest    
 no phase left         see `Phase management`_                                     off
 ====================  ==========================================================  ================
 
-Rail faults are detected only in soft start and run. In the crowbar the rail's phases that have
+Rail faults are detected only in soft start and run. Each ``i_vadc_valid`` strobe answers the
+oldest outstanding request of its rail, and a strobe with no request outstanding answers none.
+Requests are tracked only in soft start and run, so a rail enters soft start with nothing
+outstanding, and each request left unanswered raises the timeout once. In the crowbar the rail's phases that have
 their enable high are held low until a sample at or below ``OV_RELEASE`` arrives, and then they
 go off. A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles and
 restarts with a soft start, or latches off when ``LATCH_MODE`` is set. Restarts count as
 consecutive until the rail has run in run state (not soft start) with normal protection for
 ``HICCUP_TIME * 1024`` cycles, or
-until a fault clear or the rail turning off. A hiccup restart that
+until a fault clear (in any protection state) or the rail turning off. A hiccup restart in the
+same cycle as a fault clear is the first restart of a new series. A hiccup restart that
 would exceed a nonzero ``RETRY_LIMIT`` of consecutive restarts, or would find no healthy
 assigned phase, latches instead and logs a retry-limit record. Writing ``CTRL.FAULT_CLEAR``
 leaves the latched state. A retry-limit latch also raises the rail fault interrupt, so software

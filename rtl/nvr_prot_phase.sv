@@ -3,7 +3,8 @@
 // Each phase compares its raw current samples with its limit while the high side is on past
 // blanking, or while the rise of the present period is still ahead, and asks the modulator to cut
 // that period once. Stage faults, current ADC timeouts and dead periods isolate the phase in the
-// cycle after detection. Isolation is sticky until a software clear arrives with no cause present.
+// cycle after detection. ADC silence counts toward a timeout only from the later of the last
+// strobe and the wake. Isolation is sticky until a software clear arrives with no cause present.
 module nvr_prot_phase
   import nvr_pkg::*;
 #(
@@ -14,9 +15,10 @@ module nvr_prot_phase
     input logic i_rst_n,
 
     // Settings
-    input logic [ ICODE_W-1:0] i_oc_limit,
-    input logic [ ICODE_W-1:0] i_dead_ripple,
-    input logic [TIMING_W-1:0] i_dead_min_on,
+    input logic [       ICODE_W-1:0] i_oc_limit,
+    input logic [       ICODE_W-1:0] i_dead_ripple,
+    input logic [      TIMING_W-1:0] i_dead_min_on,
+    input logic [IADC_TIMEOUT_W-1:0] i_iadc_timeout,
 
     // Phase status
     input phase_state_e i_phase_state,
@@ -28,7 +30,7 @@ module nvr_prot_phase
     input logic                  i_stage_fault,
     input logic                  i_iadc_valid,
     input logic [   ICODE_W-1:0] i_iadc_data,
-    input logic                  i_iadc_timeout,
+    input logic                  i_iadc_silent,
     input logic                  i_capture_valid,
     input logic [   ICODE_W-1:0] i_capture_valley,
     input logic [   ICODE_W-1:0] i_capture_peak,
@@ -54,42 +56,45 @@ module nvr_prot_phase
   localparam int SRC_DEAD = 1;
   localparam int SRC_IADC_TIMEOUT = 2;
   localparam logic [OC_COUNT_W-1:0] OC_COUNT_MAX = '1;
+  localparam logic [IADC_TIMEOUT_W-1:0] AWAKE_MAX = '1;
 
-  logic                         driving;
-  logic                         await_rise_r;
-  logic                         await_rise_nxt;
-  logic                         cut_r;
-  logic                         cut_nxt;
-  logic                         over_limit;
-  logic                         before_rise;
-  logic                         past_blank;
-  logic                         oc_hit;
-  logic                         oc_cut_r;
-  logic        [OC_COUNT_W-1:0] oc_count_r;
-  logic        [OC_COUNT_W-1:0] oc_count_nxt;
+  logic                             driving;
+  logic                             await_rise_r;
+  logic                             await_rise_nxt;
+  logic                             cut_r;
+  logic                             cut_nxt;
+  logic                             over_limit;
+  logic                             before_rise;
+  logic                             past_blank;
+  logic                             oc_hit;
+  logic                             oc_cut_r;
+  logic        [    OC_COUNT_W-1:0] oc_count_r;
+  logic        [    OC_COUNT_W-1:0] oc_count_nxt;
 
-  logic                         valley_clipped;
-  logic                         peak_clipped;
-  logic                         both_low;
-  logic                         both_high;
-  logic        [     ICODE_W:0] ripple;
-  logic                         ripple_small;
-  logic                         dead_check;
-  logic                         dead_hit;
-  logic                         suspect;
-  logic                         peer_alive;
-  logic                         ripple_dead;
-  logic        [NUM_PHASES-1:0] wait_r;
-  logic        [NUM_PHASES-1:0] wait_nxt;
+  logic                             valley_clipped;
+  logic                             peak_clipped;
+  logic                             both_low;
+  logic                             both_high;
+  logic        [         ICODE_W:0] ripple;
+  logic                             ripple_small;
+  logic                             dead_check;
+  logic                             dead_hit;
+  logic                             suspect;
+  logic                             peer_alive;
+  logic                             ripple_dead;
+  logic        [    NUM_PHASES-1:0] wait_r;
+  logic        [    NUM_PHASES-1:0] wait_nxt;
 
-  logic                         iadc_fault;
-  logic                         isolate_now;
-  logic                         cause_present;
-  logic                         legal_clear;
-  logic                         isolated_r;
-  logic                         isolated_nxt;
-  fault_code_e                  cause_r;
-  fault_code_e                  cause_nxt;
+  logic        [IADC_TIMEOUT_W-1:0] awake_r;
+  logic        [IADC_TIMEOUT_W-1:0] awake_nxt;
+  logic                             iadc_fault;
+  logic                             isolate_now;
+  logic                             cause_present;
+  logic                             legal_clear;
+  logic                             isolated_r;
+  logic                             isolated_nxt;
+  fault_code_e                      cause_r;
+  fault_code_e                      cause_nxt;
 
   assign driving = (i_phase_state == PHASE_WAKE) || (i_phase_state == PHASE_ACTIVE) ||
       (i_phase_state == PHASE_SHED);
@@ -129,7 +134,8 @@ module nvr_prot_phase
   assign ripple = {1'b0, i_capture_peak} - {1'b0, i_capture_valley};
   assign ripple_small = ripple[ICODE_W] || (ripple[ICODE_W-1:0] < i_dead_ripple);
 
-  assign dead_check = i_capture_valid && (i_dead_ripple != '0) &&
+  // A skipped period has no high time and never counts, whatever the minimum on-time
+  assign dead_check = i_capture_valid && (i_dead_ripple != '0) && (i_capture_width != '0) &&
       (i_capture_width >= i_dead_min_on);
   assign ripple_dead = dead_check && !valley_clipped && !peak_clipped && ripple_small;
   assign suspect = dead_check && (both_low || both_high);
@@ -159,10 +165,21 @@ module nvr_prot_phase
     end
   end
 
-  // Isolation
-  assign iadc_fault = i_iadc_timeout && driving;
+  // Driven time since the wake
+  assign awake_nxt = !driving ? '0 : (awake_r == AWAKE_MAX) ? awake_r : awake_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r <= '0;
+    end else begin
+      awake_r <= awake_nxt;
+    end
+  end
+
+  // Isolation, with the clear checked against silence in any state
+  assign iadc_fault = i_iadc_silent && driving && (awake_r >= i_iadc_timeout);
   assign isolate_now = i_stage_fault || dead_hit || iadc_fault;
-  assign cause_present = i_stage_fault || i_iadc_timeout;
+  assign cause_present = i_stage_fault || i_iadc_silent;
   assign legal_clear = i_iso_clear && !cause_present && !isolate_now;
   assign isolated_nxt = isolate_now || (isolated_r && !legal_clear);
 
@@ -219,6 +236,19 @@ module nvr_prot_phase
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) isolated_r |-> cause_r != FAULT_NONE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !isolated_r |-> cause_r == FAULT_NONE);
+
+  // A clear with the cause still present has no effect
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    isolated_r && (i_stage_fault || i_iadc_silent) |=> isolated_r);
+
+  // Silence isolates only a driven phase, and a full timeout after its wake
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    iadc_fault |-> driving && (awake_r >= i_iadc_timeout));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !driving |=> awake_r == '0);
+
+  // Only a pulsed period can be dead
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ripple_dead || suspect |-> (i_capture_width != '0) && (i_capture_width >= i_dead_min_on));
 
   // At most one cut per period, and only for a driven phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) oc_hit |-> driving);

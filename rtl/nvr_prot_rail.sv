@@ -90,6 +90,7 @@ module nvr_prot_rail
   logic        [HICCUP_COUNT_W-1:0] hiccup_nxt;
   logic        [       RETRY_W-1:0] retry_r;
   logic        [       RETRY_W-1:0] retry_nxt;
+  logic        [       RETRY_W-1:0] retry_now;
   logic                             retry_blocked;
   logic                             retry_hit;
   logic                             restart_nxt;
@@ -173,8 +174,11 @@ module nvr_prot_rail
   assign off_hit = uv_hit || vadc_hit || no_phase_hit;
   assign release_hit = i_vsample_valid && (i_vsample <= i_ov_release);
 
+  // A fault clear ends the series in any state, and a restart in the same cycle starts a new one
+  assign retry_now = i_fault_clear ? '0 : retry_r;
+
   // Hiccup restart checks
-  assign retry_blocked = ((i_retry_limit != '0) && (retry_r >= i_retry_limit)) ||
+  assign retry_blocked = ((i_retry_limit != '0) && (retry_now >= i_retry_limit)) ||
       (i_healthy_count == '0);
   assign off_response = i_latch_mode ? PROT_LATCHED : PROT_HICCUP;
 
@@ -182,7 +186,7 @@ module nvr_prot_rail
   always_comb begin
     state_nxt = state_r;
     hiccup_nxt = hiccup_r;
-    retry_nxt = retry_r;
+    retry_nxt = retry_now;
     restart_nxt = 1'b0;
     retry_hit = 1'b0;
     last_fault_nxt = last_fault_r;
@@ -232,8 +236,8 @@ module nvr_prot_rail
           state_nxt   = PROT_NORMAL;
           restart_nxt = 1'b1;
           hiccup_nxt  = {i_hiccup_time, HICCUP_UNIT_SHIFT'(0)};
-          if (retry_r != RETRY_MAX) begin
-            retry_nxt = retry_r + 1'b1;
+          if (retry_now != RETRY_MAX) begin
+            retry_nxt = retry_now + 1'b1;
           end
         end
       end
@@ -317,6 +321,12 @@ module nvr_prot_rail
   assert property (@(posedge i_clk)
     $past(i_rst_n) && restart_r |->
     state_r == PROT_NORMAL && $past(state_r == PROT_HICCUP || state_r == PROT_LATCHED));
+
+  // A fault clear ends the series of restarts in any state
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fault_clear && state_r != PROT_HICCUP |=> retry_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fault_clear |=> retry_r <= RETRY_W'(1));
 
   // The effective window always contains the active one
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

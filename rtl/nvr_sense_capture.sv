@@ -3,7 +3,8 @@
 // We delay the rise and fall events of the modulator by the ADC conversion latency to line them
 // up with the strobes of samples taken at the edges. The valley is the last sample strobed before
 // the delayed rise and the peak the first one strobed after the delayed fall, which ends the
-// period. A skipped period ends at its phase start and reports the latest sample twice.
+// period. A skipped period ends at its phase start and reports the latest sample twice. The ADC
+// silence level is raised in every phase state, and protection decides when it counts.
 module nvr_sense_capture
   import nvr_pkg::*;
 (
@@ -197,7 +198,7 @@ module nvr_sense_capture
       timeout_r <= 1'b0;
     end else begin
       silence_r <= silence_nxt;
-      timeout_r <= driven && (i_timeout != '0) && (silence_nxt >= i_timeout);
+      timeout_r <= (i_timeout != '0) && (silence_nxt >= i_timeout);
     end
   end
 
@@ -215,9 +216,14 @@ module nvr_sense_capture
       i_iadc_valid
   ));
 
-  // Timeout only for a driven phase
-  a_timeout_driven :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iadc_timeout |-> $past(driven));
+  // Silence level in any phase state, dropped by the next strobe
+  a_timeout_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iadc_timeout |-> $past(
+      !i_iadc_valid && (i_timeout != '0)
+  ));
+  a_timeout_raised :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_iadc_valid && (i_timeout != '0) && (silence_r >= i_timeout) |=> o_iadc_timeout);
 `endif
 
 endmodule

@@ -3,8 +3,9 @@
 // We request a conversion at each of the S grid points of the master counter, stepping a
 // next-event register by the sample step instead of multiplying. Every strobe of a rail that is
 // not off goes through offset subtract and a two-stage gain multiply and comes out trimmed exactly
-// four cycles later. A request that stays unanswered past the programmed count raises
-// one timeout pulse while the rail is in soft start or run.
+// four cycles later. Each strobe answers the oldest outstanding request, and a request that stays
+// unanswered past the programmed count raises one timeout pulse. Requests are tracked only in soft
+// start and run, so every soft start begins with nothing outstanding.
 module nvr_sense_volt
   import nvr_pkg::*;
 (
@@ -42,50 +43,60 @@ module nvr_sense_volt
   localparam logic signed [PART_W-1:0] ROUND_HALF = PART_W'(1) <<< (VGAIN_FRAC - 1);
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = SCALED_W'(VCODE_MAX);
   localparam logic [VADC_TIMEOUT_W-1:0] AGE_MAX = '1;
+  localparam int SLOTS = 2;
+  localparam int EXTRA_W = 8;
+  localparam logic [EXTRA_W-1:0] EXTRA_MAX = '1;
 
-  logic                             rail_on;
-  logic                             checking;
-  logic                             accept;
+  logic                                            rail_on;
+  logic                                            checking;
+  logic                                            accept;
 
   // Sample grid
-  logic        [       COUNT_W-1:0] event_index_r;
-  logic        [       COUNT_W-1:0] event_index_nxt;
-  logic        [      PERIOD_W-1:0] last_event_r;
-  logic        [      PERIOD_W-1:0] last_event_nxt;
-  logic        [      PERIOD_W-1:0] next_event;
-  logic                             first_event;
-  logic                             later_event;
-  logic                             start_r;
+  logic        [  COUNT_W-1:0]                     event_index_r;
+  logic        [  COUNT_W-1:0]                     event_index_nxt;
+  logic        [ PERIOD_W-1:0]                     last_event_r;
+  logic        [ PERIOD_W-1:0]                     last_event_nxt;
+  logic        [ PERIOD_W-1:0]                     next_event;
+  logic                                            first_event;
+  logic                                            later_event;
+  logic                                            start_r;
 
   // Trim pipeline
-  logic                             capture_valid_r;
-  logic        [       VCODE_W-1:0] capture_code_r;
-  logic signed [     VOFFSET_W-1:0] capture_offset_r;
-  logic        [       VGAIN_W-1:0] capture_gain_r;
-  logic                             diff_valid_r;
-  logic signed [        DIFF_W-1:0] diff_r;
-  logic        [       VGAIN_W-1:0] diff_gain_r;
-  logic signed [        DIFF_W-1:0] diff_nxt;
-  logic                             part_valid_r;
-  logic signed [        PART_W-1:0] part_low_r;
-  logic signed [        PART_W-1:0] part_high_r;
-  logic signed [        PART_W-1:0] part_low_nxt;
-  logic signed [        PART_W-1:0] part_high_nxt;
-  logic signed [        PROD_W-1:0] product;
-  logic signed [      SCALED_W-1:0] scaled;
-  logic        [       VCODE_W-1:0] clamped;
-  logic                             vsample_valid_r;
-  logic        [       VCODE_W-1:0] vsample_r;
+  logic                                            capture_valid_r;
+  logic        [  VCODE_W-1:0]                     capture_code_r;
+  logic signed [VOFFSET_W-1:0]                     capture_offset_r;
+  logic        [  VGAIN_W-1:0]                     capture_gain_r;
+  logic                                            diff_valid_r;
+  logic signed [   DIFF_W-1:0]                     diff_r;
+  logic        [  VGAIN_W-1:0]                     diff_gain_r;
+  logic signed [   DIFF_W-1:0]                     diff_nxt;
+  logic                                            part_valid_r;
+  logic signed [   PART_W-1:0]                     part_low_r;
+  logic signed [   PART_W-1:0]                     part_high_r;
+  logic signed [   PART_W-1:0]                     part_low_nxt;
+  logic signed [   PART_W-1:0]                     part_high_nxt;
+  logic signed [   PROD_W-1:0]                     product;
+  logic signed [ SCALED_W-1:0]                     scaled;
+  logic        [  VCODE_W-1:0]                     clamped;
+  logic                                            vsample_valid_r;
+  logic        [  VCODE_W-1:0]                     vsample_r;
 
-  // Request timeout
-  logic                             pending_r;
-  logic                             pending_nxt;
-  logic        [VADC_TIMEOUT_W-1:0] age_r;
-  logic        [VADC_TIMEOUT_W-1:0] age_nxt;
-  logic                             fired_r;
-  logic                             fired_nxt;
-  logic                             expired;
-  logic                             timeout_r;
+  // Request timeout, slot 0 holds the oldest request
+  logic        [    SLOTS-1:0]                     pending_r;
+  logic        [    SLOTS-1:0]                     pending_nxt;
+  logic        [    SLOTS-1:0][VADC_TIMEOUT_W-1:0] age_r;
+  logic        [    SLOTS-1:0][VADC_TIMEOUT_W-1:0] age_nxt;
+  logic        [    SLOTS-1:0][VADC_TIMEOUT_W-1:0] aged;
+  logic        [    SLOTS-1:0]                     fired_r;
+  logic        [    SLOTS-1:0]                     fired_nxt;
+  logic        [    SLOTS-1:0]                     late;
+  logic        [  EXTRA_W-1:0]                     extra_r;
+  logic        [  EXTRA_W-1:0]                     extra_nxt;
+  logic                                            answered;
+  logic                                            promote;
+  logic                                            placed;
+  logic                                            expired;
+  logic                                            timeout_r;
 
   assign rail_on = (i_rail_state != RAIL_OFF);
   assign checking = (i_rail_state == RAIL_SOFT_START) || (i_rail_state == RAIL_RUN);
@@ -192,42 +203,82 @@ module nvr_sense_volt
   assign o_vsample_valid = vsample_valid_r;
   assign o_vsample = vsample_r;
 
-  // Request timeout, a count of zero turns the check off
-  assign expired = pending_r && !accept && !fired_r && checking &&
-      (i_timeout != '0) && (age_r >= i_timeout);
+  // Request age and expiry, a count of zero turns the check off
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      aged[slot] = (age_r[slot] == AGE_MAX) ? age_r[slot] : age_r[slot] + VADC_TIMEOUT_W'(1);
+      late[slot] = pending_r[slot] && !fired_r[slot] && (i_timeout != '0) &&
+          (age_r[slot] >= i_timeout);
+    end
+  end
 
+  // A request in the strobe cycle cannot be answered by that strobe
+  assign answered = accept && pending_r[0];
+  assign expired  = checking && ((late[0] && !answered) || (late[SLOTS-1:1] != '0));
+
+  // Requests beyond the tracked ones wait in a count and start their age when a slot frees up.
+  // Their timeout can then come late, but it is never lost.
   always_comb begin
     pending_nxt = pending_r;
-    age_nxt     = age_r;
-    fired_nxt   = fired_r;
-    if (!rail_on) begin
-      pending_nxt = 1'b0;
+    age_nxt     = aged;
+    fired_nxt   = fired_r | late;
+    extra_nxt   = extra_r;
+    promote     = 1'b0;
+    placed      = 1'b0;
+
+    // Drop the answered request
+    if (answered) begin
+      for (int slot = 0; slot < SLOTS - 1; slot++) begin
+        pending_nxt[slot] = pending_r[slot+1];
+        age_nxt[slot]     = aged[slot+1];
+        fired_nxt[slot]   = fired_r[slot+1] || late[slot+1];
+      end
+      pending_nxt[SLOTS-1] = 1'b0;
+      age_nxt[SLOTS-1]     = '0;
+      fired_nxt[SLOTS-1]   = 1'b0;
+    end
+
+    // Enter a waiting request, then the new one
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!pending_nxt[slot] && (extra_r != '0) && !promote) begin
+        pending_nxt[slot] = 1'b1;
+        age_nxt[slot]     = VADC_TIMEOUT_W'(1);
+        fired_nxt[slot]   = 1'b0;
+        promote           = 1'b1;
+      end else if (!pending_nxt[slot] && start_r && !placed) begin
+        pending_nxt[slot] = 1'b1;
+        age_nxt[slot]     = VADC_TIMEOUT_W'(1);
+        fired_nxt[slot]   = 1'b0;
+        placed            = 1'b1;
+      end
+    end
+
+    if (start_r && !placed && !promote && (extra_r != EXTRA_MAX)) begin
+      extra_nxt = extra_r + EXTRA_W'(1);
+    end else if (promote && !(start_r && !placed)) begin
+      extra_nxt = extra_r - EXTRA_W'(1);
+    end
+
+    if (!checking) begin
+      pending_nxt = '0;
       age_nxt     = '0;
-      fired_nxt   = 1'b0;
-    end else if (accept) begin
-      // A request in the strobe cycle cannot be answered by that strobe
-      pending_nxt = start_r;
-      age_nxt     = VADC_TIMEOUT_W'(start_r);
-      fired_nxt   = 1'b0;
-    end else if (pending_r) begin
-      age_nxt   = (age_r == AGE_MAX) ? age_r : age_r + VADC_TIMEOUT_W'(1);
-      fired_nxt = fired_r || expired;
-    end else if (start_r) begin
-      pending_nxt = 1'b1;
-      age_nxt     = VADC_TIMEOUT_W'(1);
+      fired_nxt   = '0;
+      extra_nxt   = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= 1'b0;
+      pending_r <= '0;
       age_r     <= '0;
-      fired_r   <= 1'b0;
+      fired_r   <= '0;
+      extra_r   <= '0;
       timeout_r <= 1'b0;
     end else begin
       pending_r <= pending_nxt;
       age_r     <= age_nxt;
       fired_r   <= fired_nxt;
+      extra_r   <= extra_nxt;
       timeout_r <= expired;
     end
   end
@@ -250,9 +301,26 @@ module nvr_sense_volt
   a_request_rail_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_start |-> $past(rail_on));
 
+  // Timeouts only in soft start and run, and every soft start begins clean
+  a_timeout_checking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_timeout |-> $past(checking));
+  a_timeout_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !checking |=> (pending_r == '0) && (extra_r == '0));
+
+  // Oldest request in slot 0, extras only behind full slots
+  a_slot_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r[1] |-> pending_r[0] && (age_r[0] >= age_r[1]));
+  a_extra_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (extra_r != '0) |-> &pending_r);
+
   // One timeout pulse per unanswered request
+  a_timeout_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && late[0] && !answered |=> o_vadc_timeout && fired_r[0]);
   a_timeout_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_timeout |-> fired_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_timeout |-> (fired_r != '0));
 `endif
 
 endmodule
