@@ -71,6 +71,11 @@ nvr_mutant_equiv.sv {harness}
 
 PORT = re.compile(r"^\s*(input|output)\s+(.*?)\b(\w+)\s*,?\s*$")
 
+KILL_MARK = {
+    "unit": r"^[0-9]+ passed, [1-9][0-9]* failed",
+    "top": r"^FAIL {name}\.",
+}
+
 TESTS = {
     "unit": "bash dv/unit/run_units.sh {build} {name}",
     "top": "{python} dv/run_top.py {build} --build large -j 1 {name}",
@@ -291,10 +296,16 @@ def run_one(row, out, timeout):
         result = subprocess.run(command, shell=True, cwd=tree, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
+    output = result.stdout + result.stderr
     if kind == "equiv":
         status = "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not-proved"
+    elif result.returncode == 0:
+        status = "survived"
+    elif "build failed" not in output and re.search(KILL_MARK[kind].format(name=re.escape(name)), output, re.MULTILINE):
+        status = "killed"
     else:
-        status = "killed" if result.returncode != 0 else "survived"
+        # A testbench that did not build or run is no kill
+        status = "error"
     return row["id"], status, (result.stdout + result.stderr)[-400:]
 
 
