@@ -365,6 +365,8 @@ module nvr_tb
   `include "nvr_tests_regs.svh"
   `include "nvr_tests_phase.svh"
   `include "nvr_tests_prot.svh"
+  `include "nvr_tests_more.svh"
+  `include "nvr_tests_review.svh"
   `include "nvr_tests.svh"
 
   initial begin

@@ -1,6 +1,10 @@
 // Testbench tasks shared by the tests, included in nvr_tb
 
 string test_name;
+
+// Samples that must produce no duty, such as one replaced in the hold register
+int latency_misses_expected[NUM_RAILS] = '{default: 0};
+
 int coef_set[NUM_COEFS];
 int coef_dmin = 0;
 int coef_dmax = 32'hE000;
@@ -25,7 +29,9 @@ task automatic finish_test();
   total = errors + window_errors + u_plant.shoot_through_errors;
   for (int p = 0; p < NUM_PHASES; p++) total += pwm_errors[p];
   for (int r = 0; r < NUM_RAILS; r++) begin
-    total += latency_errors[r];
+    if (latency_errors[r] < latency_misses_expected[r])
+      $display("ERROR rail %0d: %0d samples without a duty, expected %0d", r, latency_errors[r], latency_misses_expected[r]);
+    total += latency_errors[r] >= latency_misses_expected[r] ? latency_errors[r] - latency_misses_expected[r] : 1;
     $display("rail %0d worst sense-to-duty latency %0d cycles", r, latency_worst[r]);
   end
   u_trace.close();
