@@ -54,7 +54,7 @@ TESTS = [
     Test("reset_alone", ("large", "small"), model=True),
     Test("reset_mid_traffic", ("large", "small"), model=True),
     Test("sharing_400k", max_cycles=2_500_000),
-    Test("sharing_1m"),
+    Test("sharing_1m", ("large", "small")),
     Test("sharing_2m"),
     Test("shedding_ramp", model=True),
     Test("shed_during_slew", model=True),
