@@ -376,7 +376,8 @@ rail that is on they move at the rail's next period boundary, and a commit that 
 also waits until every phase runs the present ``P``. All fields of the rail move in the same
 cycle. ``STATUS.COMMIT_PENDING`` is high from the request to the move. A write to any shadowed
 register of the rail while its commit is pending is refused. Writing ``COMMIT`` again while one
-is pending has no effect.
+is pending has no effect, and a pending commit is judged in the first access cycle of that write,
+so a ``COMMIT`` write that completes in the cycle the pending commit moves starts no new one.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~

@@ -72,9 +72,7 @@ TESTS = [
     Test("ov_crowbar_until_release", model=True),
     Test("random_registers_seed1", ("large", "small"), model=True, bench="random_registers", plusargs=["+SEED=1"]),
     Test("random_registers_seed2", ("small",), model=True, bench="random_registers", plusargs=["+SEED=2"]),
-    Test("random_registers_seed2", model=True, bench="random_registers", plusargs=["+SEED=2"],
-         known="COMMIT written in the cycle a pending commit moves: the RTL starts a new commit, the model ignores "
-               "the write, and the specification does not say which"),
+    Test("random_registers_seed2", model=True, bench="random_registers", plusargs=["+SEED=2"]),
     Test("random_loads_seed1", ("large", "small"), model=True, bench="random_loads", plusargs=["+SEED=1"]),
     Test("random_loads_seed2", ("large", "small"), model=True, bench="random_loads", plusargs=["+SEED=2"]),
     Test("overcurrent_cycle_by_cycle"),

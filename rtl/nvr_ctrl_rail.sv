@@ -243,6 +243,7 @@ module nvr_ctrl_rail
   logic        [    APB_DATA_W-1:0] direct_word;
   logic                             en_nxt;
   logic                             commit_request;
+  logic                             pending_seen_r;
   logic                             period_change;
   logic                             commit_at_boundary;
   logic                             commit_go;
@@ -277,7 +278,7 @@ module nvr_ctrl_rail
   assign merged = (i_wdata & mask) | (pack_word(shadow_r, i_offset) & ~mask);
 
   assign en_nxt = (write_ctrl && i_strb[0]) ? i_wdata[CTRL_EN_BIT] : en_r;
-  assign commit_request = write_ctrl && i_strb[1] && i_wdata[CTRL_COMMIT_BIT];
+  assign commit_request = write_ctrl && i_strb[1] && i_wdata[CTRL_COMMIT_BIT] && !pending_seen_r;
 
   // Commit condition. A request to an off rail, or one that is pending when EN is cleared,
   // moves on the edge of the write itself, so EN and COMMIT written together soft-start the rail
@@ -333,11 +334,17 @@ module nvr_ctrl_rail
   // Shadow, active copy and commit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shadow_r  <= CFG_RESET;
-      active_r  <= CFG_RESET;
-      pending_r <= 1'b0;
-      commit_r  <= 1'b0;
+      shadow_r       <= CFG_RESET;
+      active_r       <= CFG_RESET;
+      pending_r      <= 1'b0;
+      pending_seen_r <= 1'b0;
+      commit_r       <= 1'b0;
     end else begin
+      // A COMMIT write judges a pending commit in its first access cycle, like every refusal,
+      // so one that lands as the pending commit moves does not start another
+      if (i_check) begin
+        pending_seen_r <= pending_r;
+      end
       if (write_shadow) begin
         shadow_r <= unpack_word(shadow_r, i_offset, merged);
       end
