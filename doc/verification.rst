@@ -313,11 +313,13 @@ the code.
 =================================  ===========================================================
 Case                               What is accepted
 =================================  ===========================================================
-held sample start                  the specification gives the busy time only as about 18
-                                   cycles, so a bank commit within 4 cycles of the estimated
-                                   start of a held sample allows either bank, and the overrun
-                                   count is not judged when a replacement is that close
-VTRIM commit during sensing        the trim before or after a commit inside the 4 sense cycles
+held sample start                  the model still estimates the busy time as 18 cycles instead
+                                   of the exact rule now in the specification, so a bank commit
+                                   within 4 cycles of the estimated start of a held sample allows
+                                   either bank, and the overrun count is not judged when a
+                                   replacement is that close
+VTRIM commit during sensing        the trim before or after a commit inside the 4 sense cycles,
+                                   although the specification now takes it in the strobe cycle
 commit request edge                refusals and ``COMMIT`` read-back within 1 cycle of the
                                    request, and coefficient refusals within 1 cycle of a commit
                                    or swap end, are not judged
@@ -333,18 +335,6 @@ overcurrent cuts                   not predicted, so with ``OC_LIMIT`` below ful
 sample at a state change           a sample handed over in the cycle the rail state changes may
                                    or may not produce a duty
 =================================  ===========================================================
-
-Results
-~~~~~~~
-
-=====  ======  ======  ===================================================
-Build  Traces  Agree   Mismatch
-=====  ======  ======  ===================================================
-Large  54      52      ``STATUS`` counts read 0 in the first cycle after a
-                       reset (``reset_mid_traffic``,
-                       ``reset_mid_hiccup_and_commit``)
-Small  19      17      the same two tests
-=====  ======  ======  ===================================================
 
 Floating-point reference
 ------------------------
