@@ -417,8 +417,10 @@ Proofs
 ------
 
 ``make formal`` runs every job in ``dv/formal`` with SymbiYosys. Each property is also written as
-a concurrent assertion in the RTL, so it is checked in every simulation as well. All jobs are
-unbounded proofs (abc pdr or k-induction), so no depth applies.
+a concurrent assertion in the RTL, so it is checked in every simulation as well. Every proof is
+unbounded (abc pdr or k-induction), so no depth applies, except the extra bounded task of
+``nvr_phase``, which runs to a depth of 24 cycles. ``nvr_ctrl_cover`` is a cover job that shows
+the proved properties are reachable.
 
 ==================  ==============  ===============================================================
 Job                 Size            Properties

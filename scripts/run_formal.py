@@ -25,7 +25,7 @@ def main():
         work = out / job_path.stem
         try:
             result = subprocess.run(
-                ["sby", "-f", "-d", str(work), str(job_path)],
+                ["sby", "-f", "--prefix", str(work), str(job_path)],
                 cwd=job_path.parent,
                 capture_output=True,
                 text=True,

@@ -93,7 +93,7 @@ Targets are those of the requirements.
 | Top-level tests, both builds | all pass | 77 passed, 0 failed, 3 known issues below | `make test` |
 | Unit testbenches | all pass | nvr_comp and nvr_dpwm, every check passed | `make test` |
 | Mutants marked for CI (nvr_comp and nvr_dpwm shares, 9 rows) | all killed or waived | 7 killed, 2 waived | `make mutants` |
-| Proofs, every job in `dv/formal` | all pass | see the proofs section of `doc/verification.rst` | `make formal` |
+| Proofs, every job in `dv/formal` | all pass | 9 of 9 pass (nvr_phase rerun after a runner fix) | `make formal` |
 | Large build, cells after synthesis | 30,000 to 45,000 (estimate) | 134,675 | `make synth` |
 | Worst setup slack at 600 MHz, slow and fast corner, before placement | 0 ps or more | +120.9 ps slow, +646.7 ps fast | `make synth` |
 | Worst hold slack, fast corner, ideal clock before placement | 0 ps or more after layout | -13.3 ps (no clock tree yet) | `make synth` |
