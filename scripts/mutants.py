@@ -239,7 +239,6 @@ def equiv_harness(tree, module, work):
             (inputs if match.group(1) == "input" else outputs).append((match.group(2).strip(), match.group(3)))
     mutant = tree / "rtl" / f"{module}.sv"
     mutant.write_text(source.replace(f"module {module}", f"module {module}_mutant", 1))
-    product = ROOT / "rtl" / f"{module}.sv"
     lines = ["module nvr_mutant_equiv", "  import nvr_pkg::*;", "("]
     lines += [f"  input {kind} {name}," for kind, name in inputs]
     lines[-1] = lines[-1].rstrip(",")
@@ -254,14 +253,14 @@ def equiv_harness(tree, module, work):
     lines += [f"    assert ({'gold_' + name} == {'gate_' + name});" for _, name in outputs]
     lines += ["  end", "endmodule"]
     (work / "nvr_mutant_equiv.sv").write_text("\n".join(lines) + "\n")
+    # Product sources by name, then the mutated copy
     files = [ROOT / "rtl" / "nvr_pkg.sv"] + sorted((ROOT / "rtl").glob("nvr_*_pkg.sv"))
     files += [path for path in sorted((ROOT / "rtl").glob("nvr_*.sv")) if path not in files and path.name != "nvr_top.sv"]
-    paths = [str(path) for path in files] + [str(mutant)]
+    sources = [(path.name, path) for path in files] + [("mutant.sv", mutant)]
     (work / "equiv.sby").write_text(
-        EQUIV_SBY.format(files=" ".join(Path(path).name if path != str(mutant) else "mutant.sv" for path in paths),
+        EQUIV_SBY.format(files=" ".join(name for name, _ in sources),
                          harness=work / "nvr_mutant_equiv.sv",
-                         paths="\n".join(f"{Path(path).name if path != str(mutant) else 'mutant.sv'} {path}" for path in paths)))
-    del product
+                         paths="\n".join(f"{name} {path}" for name, path in sources)))
 
 
 def run_one(row, out, timeout):
@@ -306,7 +305,7 @@ def run_one(row, out, timeout):
     else:
         # A testbench that did not build or run is no kill
         status = "error"
-    return row["id"], status, (result.stdout + result.stderr)[-400:]
+    return row["id"], status, output[-400:]
 
 
 def run(args):
