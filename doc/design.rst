@@ -155,6 +155,9 @@ A commit fires in these cases:
 * a commit is pending and the rail's boundary arrives, and if ``P`` changes, ``i_period_settled``
   is also high.
 
+``FAST_ADD`` (offset 0x68) is shadowed like the others and moves in the same edge as the rest of
+the shadow.
+
 A boundary in the cycle of the request itself does not count, because ``pending`` is registered
 at the end of that cycle. For example, writing ``VTARGET`` and then ``COMMIT`` on a running rail
 at 1 MHz moves the new target at the next boundary, at most 600 cycles later, and
@@ -172,7 +175,7 @@ From         Condition                                              To
 any          ``EN`` cleared                                         OFF
 OFF          ``EN`` set                                             SOFT_START
 SOFT_START   ``i_prot_state`` is not normal                         FAULT
-SOFT_START   slewed target equals the committed target              RUN
+SOFT_START   first sample loaded, target equals the committed one   RUN
 RUN          ``i_prot_state`` is not normal                         FAULT
 FAULT        ``i_restart``, or ``i_prot_state`` back to normal      SOFT_START
 ===========  =====================================================  ============
@@ -185,7 +188,25 @@ Slew accumulator
 
 The slewed target is a 12.16 register. In soft start and run it steps by ``SLEW_RATE`` toward the
 active ``VTARGET`` and lands on it exactly, a rate of 0 jumps, and it is held at 0 in off and
-fault. ``o_target`` is its integer part, taken straight from the register.
+fault. ``o_target`` is its integer part.
+
+Soft start does not start the slew from zero, because after a hiccup the output is usually still
+charged and a ramp from zero would drive the duty up into OV. A ``waiting`` flag is set on entry
+to soft start and holds the register at 0. The first sample that the compensator takes ends the
+wait. We load it under exactly the compensator's acceptance rule (a ``vsample_valid`` in soft
+start with protection normal), so the two cannot disagree about which sample is the first. The
+compensator reads ``o_target`` in the hand-over cycle, one cycle before the register could hold
+the sample, so in that cycle the step logic and ``o_target`` take the sample through a bypass mux
+(``base``) instead of the register. The sample's error is then ``v - D - v = -D``, the register
+takes one step from ``v`` at the same edge, and ``SLEW_VALUE`` reads the bypassed value too. The
+mux adds one gate level ahead of the step adder and of the compensator's error subtract. The
+sequencer does not leave soft start while ``waiting`` is set, so a target of 0 cannot end the soft
+start before the output has been measured.
+
+``o_soft_rising`` tells the modulators not to sink current while the ramp rises. It is high in
+soft start while ``waiting`` is set (except in the hand-over cycle) and while the integer part of
+the target, bypassed or not, is below the committed target. It is a decode of flops, so it can be
+sampled at any period start.
 
 A plain step-then-compare would put a 28-bit compare in series with the 28-bit adder. We avoid
 that by deciding whether a step reaches the goal from the carry of the 16-bit fraction add and
@@ -292,13 +313,20 @@ requests, oldest first, each with its own age. If a request is issued in cycle `
 strobe answers it in cycles ``R+1`` to ``R+T`` (``T`` from ``VADC_TIMEOUT``), ``vadc_timeout``
 pulses in cycle ``R+T+1``, once for that request. Each accepted strobe answers the oldest
 outstanding request, and a request issued in the same cycle as a strobe stays outstanding,
-because the ADC cannot answer a request in the cycle it is made. Requests are tracked only in
-soft start and run, so every soft start begins with nothing outstanding. A third outstanding
+because the ADC cannot answer a request in the cycle it is made. Requests are tracked in soft
+start, run and the OV crowbar, so every soft start begins with nothing outstanding. The crowbar
+is the rail's own protection state, which ``nvr_prot`` feeds back to the voltage path
+(``prot_state``). We need it because the rail state is already FAULT in the crowbar, and a
+silent ADC would otherwise hold the phases low until software clears ``EN``. A third outstanding
 request waits in a small count and starts its age only when a slot frees, so its timeout can be
 late but is never lost. The timing is exact while the ADC latency is under two request spacings
 (50 cycles at the closest grid).
 ``VADC_TIMEOUT = 0`` turns the check off, as a zero ``DEAD_RIPPLE`` does for dead-phase
 detection.
+
+The proof job ``nvr_sense_volt`` (bounded, depth 24, smtbmc with yices) holds the ADC silent with
+a timeout of 1 to 8 cycles and lets the rail move freely between soft start, run and the crowbar.
+It shows that the first request times out exactly in cycle ``R+T+1`` and never before.
 
 Current captures
 ~~~~~~~~~~~~~~~~
@@ -329,6 +357,28 @@ fall, or of the phase start for a skipped period. A period whose phase is isolat
 peak arrives is dropped. A shed phase still reports its last period even if the peak arrives
 after it has gone off. If a newer period ends while an older one still waits for its peak (only
 possible with a silent ADC), the older one is dropped. A capture at code 0 or 1023 is clipped.
+
+Lone clipped samples
+~~~~~~~~~~~~~~~~~~~~
+
+The clipped dead-phase rule needs, at every strobe, the side of each active peer's latest
+period. Every active phase keeps two bits for this. The unclipped bit is written from the
+capture in the cycle of ``capture_valid``, and a bypass lets a strobe in that same cycle see it,
+so it follows the period end exactly. The positive bit needs the period average, which the shared
+multiplier writes 4 to 19 cycles after ``capture_valid``. A 5-bit lag counter is loaded with 19
+at ``capture_valid`` and the bit is taken from the average when the counter reaches 1, which is
+20 cycles after the period end and never before the write-back. Both bits and the counter are
+cleared in any cycle the phase is not active.
+
+At each strobe of phase ``p`` the active peers on its rail are masked against these bits. A
+sample at code 0 is lone when every peer has both bits set, and a sample at 1023 when every peer
+has the unclipped bit set, in both cases with at least one peer and ``p`` itself active.
+
+The capture block of each phase times the run. It keeps the run flag, the clip end and an 11-bit
+age that counts the cycles since the first sample of the run and saturates at 2047. A lone
+sample at the same end with an age of at least the rail's ``PERIOD`` raises ``lone_dead`` in the
+next cycle. Any other sample restarts or ends the run, and the run is cleared while the phase is
+not active or ``DEAD_RIPPLE`` is 0.
 
 Shared trim multiplier
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -389,9 +439,10 @@ leaves the odd cycles unused, so both builds have the same schedule. Each rail s
 products, and nothing in one rail ever waits for the other.
 
 The unit is split into the top (``nvr_comp``, slot bit and MAC request mux), one
-``nvr_comp_rail`` per rail, the shared ``nvr_comp_mac``, and two small per-rail multipliers
-(``nvr_comp_droop`` and ``nvr_comp_ontime``). Operation codes and schedule constants are in
-``nvr_comp_pkg``.
+``nvr_comp_rail`` per rail, the shared ``nvr_comp_mac``, and three small per-rail multipliers
+(``nvr_comp_droop``, ``nvr_comp_gain`` and ``nvr_comp_ontime``). Operation codes and schedule
+constants are in ``nvr_comp_pkg``. The gain table ``nvr_comp_gain_table`` is the one generated
+file of the unit, written by ``scripts/gen_gain_table.py``.
 
 Shared MAC
 ~~~~~~~~~~
@@ -411,18 +462,19 @@ Update schedule
 ~~~~~~~~~~~~~~~
 
 An update starts in the cycle its sample is handed over (``vsample_valid``) if the rail is free,
-or in the first free cycle if the sample was held. The first product, ``b0 e[n]``, issues in the
-first own slot at or after the start, which is the start cycle itself or the one after. We call
-that cycle ``I``. The remaining six products issue every other cycle in the order of the partial
-sum, so each one lands in an own slot.
+or in the first free cycle if the sample was held. The error is first scaled by its gain in two
+stages (see `Error normalization`_), so the first product, ``b0 e'[n]``, issues in the first own
+slot at or after the start plus two, which is two or three cycles after the start. We call that
+cycle ``I``. The remaining six products issue every other cycle in the order of the partial sum,
+so each one lands in an own slot.
 
 ======  ==========  =============  ========  ==================================
 Issue   Product     Operand        Returns   Used for
 ======  ==========  =============  ========  ==================================
-I       b0          e[n] << 16     I + 5     output u[n]
-I + 2   b1          e[n] << 16     I + 7     starts the partial p[n+1]
-I + 4   b2          e[n-1] << 16   I + 9     p[n+1]
-I + 6   b3          e[n-2] << 16   I + 11    p[n+1]
+I       b0          e'[n] << 16    I + 5     output u[n]
+I + 2   b1          e'[n] << 16    I + 7     starts the partial p[n+1]
+I + 4   b2          e'[n-1] << 16  I + 9     p[n+1]
+I + 6   b3          e'[n-2] << 16  I + 11    p[n+1]
 I + 8   a2          y[n-1]         I + 13    p[n+1]
 I + 10  a3          y[n-2]         I + 15    p[n+1]
 I + 12  a1          y[n]           I + 17    p[n+1], complete in cycle I + 19
@@ -444,31 +496,32 @@ I + 10   first stage of the on-time multiply
 I + 11   ``o_ontime`` and ``o_duty_valid`` with ``o_duty``
 =======  ==========================================================================
 
-Boost depends only on ``e[n]`` and its settings, so it is computed in two stages from the start
-and is ready well before ``I + 9``. Boost larger than ``2^17 - 1`` in magnitude always ends at a
-duty limit, so it is saturated there to keep the duty adder short.
+Boost depends only on the raw ``e[n]`` and its settings, so it is computed in two stages from the
+start and is ready well before ``I + 9``. Boost larger than ``2^17 - 1`` in magnitude always ends
+at a duty limit, so it is saturated there to keep the duty adder short.
 
-For example, rail 1 owns the odd cycles. A sample handed over in cycle 100 starts at once and
-issues ``b0`` in cycle 101. Its duty is traced in cycle 112, which is 16 cycles after
-``i_vadc_valid`` in cycle 96. The next partial sum is complete in cycle 120.
+For example, rail 1 owns the odd cycles. A sample handed over in cycle 100 starts at once, its
+``e'`` is registered at the end of cycle 101, and ``b0`` issues in cycle 103. Its duty is traced in
+cycle 114, which is 18 cycles after ``i_vadc_valid`` in cycle 96. The next partial sum is
+complete in cycle 122.
 
 Bounds
 ~~~~~~
 
-The rail is busy from the start cycle through ``I + 12`` and free from ``I + 13``. The next
-``b0`` then issues at ``I + 14`` at the earliest and is registered at ``I + 20``, one cycle after
-the partial is complete.
+The rail is busy from the start cycle through ``I + 12`` and free from ``I + 13``. An update that
+starts at ``I + 13`` (a cycle of the other rail) issues its ``b0`` at ``I + 16``, and the product
+is registered at ``I + 22``, three cycles after the partial is complete.
 
 ============================================  ==========
 Interval                                      Cycles
 ============================================  ==========
-start to last issue                           12 or 13
-start to duty trace                           11 or 12
-start to complete partial                     19 or 20
-hand-over to duty trace, sample not held      11 or 12
-hand-over to duty trace, held sample          at most 26
-``i_vadc_valid`` to duty trace, not held      15 or 16
-``i_vadc_valid`` to duty trace, held          at most 30
+start to last issue                           14 or 15
+start to duty trace                           13 or 14
+start to complete partial                     21 or 22
+hand-over to duty trace, sample not held      13 or 14
+hand-over to duty trace, held sample          at most 30
+``i_vadc_valid`` to duty trace, not held      17 or 18
+``i_vadc_valid`` to duty trace, held          at most 34
 ============================================  ==========
 
 The held bound is reached by a sample that arrives in the same cycle as a held sample starts,
@@ -491,10 +544,31 @@ The error ``sat16(T - D - v)`` is formed in the hand-over cycle. The duty limits
 the hold, like ``T`` and ``D``. A commit that arrives while a sample is in flight therefore
 changes nothing in that sample's duty.
 
+The raw error of every accepted sample also leaves the unit on ``o_error`` with
+``o_error_valid``, registered in the cycle after the hand-over, for the fast add in
+``nvr_phase``. A sample that is later replaced in the hold reports its error too.
+
 The droop has its own small multiplier. A ``rail_current_valid`` in cycle ``c`` captures the
 current and ``R_LL``, two registered partial products and a sum follow, and the new ``D`` is used
 by samples handed over from cycle ``c + 4``. ``D`` is 0 whenever the rail does not accept
 samples, so it is 0 from soft start until the first current arrives.
+
+Error normalization
+~~~~~~~~~~~~~~~~~~~
+
+``nvr_phase`` reports each rail's driving count ``Nd`` (``drive_count``, active and shedding
+phases) from a register. In the hand-over cycle the gain ``G(Nd)`` is read from the constant table
+and latched with the sample, like the limits, so a held sample keeps the count of its own
+hand-over. At the update start ``nvr_comp_gain`` multiplies the 16-bit error by the 16-bit gain
+(Q4.12, 49152 at ``Nd = 1``) as two 16 by 8 bit partial products, registered at the end of the
+start cycle. The next cycle adds them with the rounding constant, shifts, saturates to 16 bits and
+registers ``e'``, which is ready two cycles after the start. The register holds ``e'`` for the
+``b0`` and ``b1`` issues of the update and shifts it into the error history when ``a1 y[n]``
+issues. The raw error stays in the sample for boost and the error report.
+
+We multiply after the start rather than at the hand-over, so one multiplier per rail serves fresh
+and held samples alike and a replaced sample costs nothing. This is what adds the two cycles to
+every bound. The multiplier is per rail, so the rails still share only the MAC.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
@@ -537,30 +611,31 @@ A rail accepts samples only in soft start or run with the protection state norma
 cycle its history, partial sum, hold, held duty and droop are cleared and its MAC tags are
 flushed. An update in flight at that moment is aborted and produces no duty, and ``o_ontime`` is 0
 from the next cycle. The history is therefore zero when soft start begins, and the first output
-is ``round20(b0 * (e[0] << 16))`` after saturation and clamps.
+is ``round20(b0 * (e'[0] << 16))`` after saturation and clamps.
 
 Checks
 ~~~~~~
 
 The RTL carries concurrent assertions for slot ownership, product return after five cycles, the
-start-to-duty, start-to-last-issue and start-to-partial bounds, the 25-cycle bound from hand-over
-for every sample, duty within the limits it was computed with, the hold draining in the first
-free cycle, overrun counting, and one bank per output.
+start-to-duty, start-to-last-issue and start-to-partial bounds, the 30-cycle bound from hand-over
+for every sample, ``e'`` ready at the ``b0`` issue, unit gain passing the error unchanged, duty
+within the limits it was computed with, the hold draining in the first free cycle, overrun
+counting, and one bank per output.
 
-``dv/formal/nvr_comp.sby`` (two rails) and ``dv/formal/nvr_comp_small.sby`` (one rail) prove
-with ``abc pdr``, unbounded, that every MAC request comes from the rail owning the slot, that a
-rail's products issue only in its own parity and return to it exactly five cycles later, and
-that an update started in cycle ``t`` has issued all seven products by ``t + 13`` and traced its
-duty by ``t + 11``, unless the rail stops accepting samples. All data inputs, coefficients and
-settings are free in the harness.
+``dv/formal/nvr_comp.sby`` (two rails) and ``dv/formal/nvr_comp_small.sby`` (one rail) prove with
+``abc pdr``, unbounded, that every MAC request comes from the rail owning the slot, that a rail's
+products issue only in its own parity and return to it exactly five cycles later, and that an
+update started in cycle ``t`` has issued all seven products by ``t + 15`` and traced its duty by
+``t + 14``, unless the rail stops accepting samples. The driving count is free as well. All data
+inputs, coefficients and settings are free in the harness.
 
 Phase management
 ----------------
 
 nvr_phase owns the active set of every rail. It keeps one state per phase (off, waking, active,
 shedding, isolated) and, per rail, one decision block (``nvr_phase_rail``) that looks at the
-rail's phases every cycle and merges isolations, the debounced add or shed request and the
-restore rule into one update. The phase states, the counts ``N``, ``S`` and healthy, and
+rail's phases every cycle and merges isolations, the debounced sized add or shed, the fast add
+and the restore rule into one update. The phase states, the counts ``N``, ``S`` and healthy, and
 ``no_phase`` are all registered from that same update, so they always agree with each other in
 the cycle they are seen. Note that the update uses the rail and protection state of the cycle
 before, so every registered output lags ``rail_state`` and ``isolated`` by exactly one cycle.
@@ -573,25 +648,63 @@ once, ``min(PHASE_MAX, healthy)`` of them, with no wake time. The modulators sta
 its own slot offset.
 
 With ``AUTO`` set in run, every ``rail_current_valid`` strobe starts a two-stage check. In the
-strobe cycle the current is latched together with ``N * ADD_LEVEL`` and ``(N - 1) * SHED_LEVEL``
-(``N`` of that cycle, each a small shift-add multiply), the next cycle compares, and the cycle
-after that counts and decides. A phase is added after ``DEBOUNCE`` consecutive strobes above the
-add level and shed after ``DEBOUNCE`` consecutive strobes below the shed level, both strictly.
-A ``DEBOUNCE`` of 0 acts as 1. The counters saturate, and both restart after every add, shed or
-restore, whenever ``AUTO`` is clear, and outside run. If a rail is both above the add level and
-below the shed level (possible with ``SHED_LEVEL`` above ``ADD_LEVEL``), the add wins.
+strobe cycle the current is latched together with ``N * ADD_LEVEL``, ``(N - 1) * SHED_LEVEL``
+(``N`` of that cycle) and the eleven multiples ``n * ADD_LEVEL``, each a small shift-add multiply
+of a constant or of ``N``. The next cycle makes all thirteen compares in 21 bits, and the cycle
+after that counts and decides. A DEBOUNCE of 0 acts as 1. The counters saturate, and both restart
+after every add, shed, restore or fast add, whenever ``AUTO`` is clear, and outside run. If a rail
+is both above the add level and below the shed level (possible with ``SHED_LEVEL`` above
+``ADD_LEVEL``), the add wins.
+
+The compare bits of the multiples form a thermometer code, so their count plus one is the count
+the load calls for, ``Nt``. We count them in the decision cycle and cap the result at
+``PHASE_MAX``. This path (a popcount of registered bits, a compare and a mux) runs beside the
+rank counts that start at ``isolated``, and it is the shorter of the two. A build with fewer
+phases keeps only ``NUM_PHASES - 1`` compares, since more than ``NUM_PHASES`` can never be added.
 
 An added phase goes to waking, which raises its stage enable, and becomes active after
-``WAKE * 16`` further cycles. A shed takes the highest-indexed active phase (never a waking one)
-to shedding. It leaves ``N`` at once, and the phase goes off when the modulator reports
-``shed_done``.
+``WAKE * 16`` further cycles. A shed takes the highest-indexed waking phase, which goes off at
+once because it has never driven, and otherwise the highest-indexed active phase, which goes to
+shedding. It leaves ``N`` at once, and the phase goes off when the modulator reports
+``shed_done``. Taking a waking phase first also means a shed never removes the last active
+phase: a shed needs at least two present phases, and if none of them is waking, all are active.
+
+Fast add and hold-off
+~~~~~~~~~~~~~~~~~~~~~
+
+``nvr_comp`` gives each rail a registered ``error_valid`` and ``error`` in the cycle after the
+hand-over. In that cycle we compare the error with ``FAST_LEVEL`` and register the request in
+``fast_r``, so the update that acts on it is the next cycle, where it raises the fill goal to
+``PHASE_MAX``. The request is checked again against ``AUTO``, run and normal protection in the
+update cycle (``fast_go``), so a fault or a commit that clears ``AUTO`` in between drops it.
+
+``fast_go`` clears the two compare stages (``current_valid_r`` and ``verdict_r``), which drops the
+boundary decisions still in flight, and loads the hold-off counter with ``FAST_HOLD`` (0 acts as
+1). The counter counts down at each later decision, and while it is not zero the load shed is
+masked and the shed count is held at zero. The ``PHASE_MAX`` shed is not masked. A fast add in
+the same update as a load shed cancels the shed, and a decision in that update that would add
+by size is merged, since the fast goal is never below it.
+
+For example, with ``FAST_LEVEL = 40`` a sample handed over in cycle 1000 with an error of 41 codes
+gives ``error_valid`` in cycle 1001, the update in cycle 1002 and the new waking phases in
+``PH_STATUS`` and ``N`` from cycle 1003. With ``FAST_HOLD = 3`` the rail sheds for load no
+earlier than at the fourth boundary whose rail current arrives after cycle 1002.
+
+Driving count
+~~~~~~~~~~~~~
+
+``o_drive_count`` is the count of the rail's active and shedding phases, registered from the
+phase state register. It therefore counts the states of the cycle before, which keeps a popcount
+off the update path that already ends at the state register. ``nvr_comp`` uses it to normalize
+the loop gain, and ``STATUS`` bits 31:28 show it.
 
 ========================  =====================================================================
 Event                     Phase moves
 ========================  =====================================================================
 soft start entry          lowest ``min(PHASE_MAX, healthy)`` healthy phases to active, rest off
-auto add                  lowest healthy unused phase to waking, if ``N < PHASE_MAX``
-auto shed                 highest active phase to shedding, if ``N > PHASE_MIN``
+sized add                 fill to ``Nt``, unused phases to waking, then shedding ones back
+fast add                  fill to ``PHASE_MAX`` the same way, start the hold-off
+auto shed                 highest waking phase off, or highest active one to shedding
 ``N > PHASE_MAX`` in run  one shed at each rail current strobe, whatever ``AUTO`` says
 ``isolated[p]``           phase to isolated in the next cycle, from any state
 isolation released        isolated to off (healthy and unused)
@@ -613,15 +726,18 @@ Isolation and restore
 ~~~~~~~~~~~~~~~~~~~~~
 
 Isolation is applied first. The phases that are still waking or active after it are counted,
-and if that count is below the effective minimum while the rail is in soft start or run with
-protection normal, phases are added in the same update until the minimum or every healthy phase
-is reached. Unused phases are taken first, lowest index first, and go to waking. Only when no
-unused phase is left is a shedding phase taken back, which cancels its shed. It returns to active
-if its modulator is still running and to waking if it has already stopped. A restore that needs
-both kinds takes the unused phases in the first update and the shedding ones in the next.
+and every add of the update fills toward one goal: ``PHASE_MIN`` for a restore (below the minimum
+in soft start or run with protection normal), ``max(Nt, PHASE_MIN)`` for a sized add and
+``PHASE_MAX`` for a fast add. Unused phases are taken first, lowest index first, and go to
+waking. When no unused phase is left, shedding phases are taken back in the same update, which
+cancels their shed. A shedding phase returns to active if its modulator is still running and to
+waking if it has already stopped. Each candidate has a rank, the count of present phases and of
+candidates ahead of it, and it is taken when its rank is below the goal. For a shedding phase the
+unused phases count as ahead, so each rank is still one popcount of two masks.
 
 A shed needs more than the minimum left after the isolations of the same cycle, so a shed can
-never empty a rail, and an add and a shed never happen in the same update.
+never empty a rail. An add needs ``N`` below its goal, and a shed needs ``N`` above the minimum
+(load) or above the maximum (``PHASE_MAX``), so an add and a shed never happen in the same update.
 
 For example, take rail 0 with phases 0 to 3, ``PHASE_MIN = 2``, phases 0 and 1 active and 2 and 3
 off. If phase 1 is isolated while the rail is being shed (the shed would take phase 1), the
@@ -646,6 +762,7 @@ Output                      Follows its inputs after
 ``phase_state``             1 cycle after ``isolated``, ``rail_state``, ``shed_done``
 ``active_count``            same cycle as ``phase_state``
 ``no_phase``                same cycle as ``phase_state``
+``drive_count``             1 cycle after ``phase_state``
 ``healthy_count``, ``S``    1 cycle after ``isolated`` or the map
 ``sample_step``             3 cycles after ``S`` or ``P``
 ``phase_offset``            5 cycles after ``phase_state`` or ``P``
@@ -669,10 +786,13 @@ fixed phase map and a reset in the first cycle, that:
 * an update never raises ``N`` above ``PHASE_MAX``;
 * a phase is isolated exactly when ``isolated`` was high in the cycle before.
 
-The ``prove`` task is unbounded (abc pdr). The same properties are concurrent assertions at the
-end of ``nvr_phase``, together with the per-rail checks in ``nvr_phase_rail`` (exclusive moves,
-moves only on healthy phases, the count follows the moves, a shed keeps the minimum, an add stays
-within the maximum).
+The error strobe is a free input of the harness, so fast adds and hold-offs are part of every
+proof. The ``prove`` task is unbounded (abc pdr). The same properties are concurrent assertions at
+the end of ``nvr_phase``, together with a check of the driving count and one that a shed never
+takes the last active phase. The per-rail checks in ``nvr_phase_rail`` are concurrent assertions
+for simulation only: exclusive moves, moves only on healthy phases, the count follows the moves,
+a shed keeps the minimum and the last active phase, an add stays within the maximum, a sized or
+fast add reaches its goal or takes every candidate, and the hold-off blocks load sheds.
 
 Current sharing
 ---------------
@@ -841,6 +961,16 @@ the new width is known, and stays off until a pulse is released. A newly started
 phase that has just resumed after a rail fault, keeps the low side off until its first pulse, so
 a phase never sinks current before it has sourced any.
 
+A rising soft start sinks nothing at all. ``nvr_ctrl`` gives each rail the level ``soft_rising``,
+high while the rail is in soft start and its slewed target is below the committed target. The
+modulator latches it in ``soft_period`` at every period start, in the same cycle as it decides
+whether the period drives, and a soft period holds the low side off through the same path as
+diode emulation. The latch is bypassed in the start cycle itself, so the low side is already off
+in the first count of a soft period. The crowbar sits ahead of this path in the output priority
+and still drives low. Only the low side is suppressed, so dead time and the minimum times are
+unaffected. In the first normal period after a soft one the low side comes on from its first
+count, once ``DEAD`` has passed since the last fall.
+
 Starting, shedding and interleaving
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -913,6 +1043,8 @@ Unit boundary signals
 Signal             Timing
 =================  ==============================================================================
 boundary           master count 0 after a wrap, not the first count 0 after the rail leaves off
+soft_rising        input from ``nvr_ctrl``, taken with the rail state in the cycle before each
+                   period's first count (the cycle before ``phase_start``)
 phase_start        high in the first cycle (``c = 0``) of every period, the first one included
 phase_skipped      with ``phase_start``, the period that ended had no high time (low at the
                    first start)
@@ -926,7 +1058,8 @@ Verification
 ~~~~~~~~~~~~
 
 The modules carry concurrent assertions for shoot-through, dead time both ways, minimum on and off
-times, isolation, the enable rule, one rise per period and the crowbar enable rule. The formal
+times, isolation, the enable rule, one rise per period, no low side in a soft period and the
+crowbar enable rule. The formal
 harness (``dv/formal/nvr_dpwm.sby``) proves shoot-through, dead time, minimum on and off times,
 the enable rule and isolation with ``abc pdr`` at one rail and two phases, with every input free,
 the settings included. The proof is unbounded and takes 8 to 13 minutes on one core.
@@ -945,7 +1078,8 @@ Detection
 
 Every result leaves the unit from a register. The latencies below count from the cycle in
 which the input is seen at the ``nvr_prot`` port to the cycle in which the output changes. For
-the clipped dead-phase case that input is the peer's unclipped capture.
+the clipped dead-phase case that input is ``lone_dead`` from the sense unit, one cycle after the
+deciding strobe.
 
 ===================  ========================================================  =======================  ======
 Fault                Detected when                                             Result                   Cycles
@@ -955,8 +1089,7 @@ overcurrent          raw current sample above ``OC_LIMIT`` while the phase is  `
                      rising edge, at most once per period
 stage fault          synchronized stage fault flag high                        isolation                1
 dead phase, ripple   unclipped capture with ``peak - valley < DEAD_RIPPLE``    isolation                1
-dead phase, clipped  both captures clipped at the same end, then the next      isolation                1
-                     capture of an active peer on the same rail is unclipped
+dead phase, clipped  ``lone_dead``, a run of lone clipped samples lasted P       isolation                1
 current ADC timeout  timeout level high while waking, active or shedding       isolation                1
 OV                   sample above the effective OV code                        crowbar                  1
 UV                   ``UV_COUNT`` consecutive samples below the effective UV   hiccup or latch          1
@@ -971,29 +1104,50 @@ sample reaches the crowbar state 5 cycles after its ``i_vadc_valid`` strobe beca
 sample is 4 cycles behind the strobe.
 
 Rail faults are looked at only while the rail is in soft start or run and its protection state is
-normal. All dead-phase checks need a capture whose high time is at least ``DEAD_MIN_ON`` and a
-nonzero ``DEAD_RIPPLE``. A capture is clipped when it reads code 0 or 1023, and a peak below the
-valley counts as zero ripple.
+normal. The one exception is the voltage ADC timeout, which also ends the crowbar. Both
+dead-phase rules need a nonzero ``DEAD_RIPPLE``. The ripple rule looks only at pulsed periods
+with a high time of at least ``DEAD_MIN_ON``. A capture is clipped when it reads code 0 or
+1023, and a peak below the valley counts as zero ripple.
 
 The clipped case deserves a note. When the load is released, every phase's current can drop
-below the ADC range within a fraction of a period, but the captures of the phases are spread
-over the period. If we compared a clipped capture with the peers' last captures, the first phase
-to clip would still see unclipped peers from before the release and be isolated. So a phase with
-both captures clipped at the same end records which active peers of its rail it waits for. The
-next capture of each peer either clears its bit (the peer is clipped too) or, if it is unclipped,
-isolates the waiting phase. Any later capture of the waiting phase that is not clipped at both ends ends the wait.
-Since every peer captures once per period, the decision comes within one period of the clipped
-capture, inside the two-period bound. A rail with a single active phase never decides on a
-clipped capture.
+below the ADC range within a fraction of a period, and when it comes back, the phases leave
+clipping at different times. A rule that compares one clipped capture with the peers' next
+captures will sooner or later meet a peer that has already left clipping. We look at samples
+instead and ask for a whole period of them, lone at one end, before we isolate (see `Lone
+clipped samples`_). ``nvr_prot`` only adds ``lone_dead`` to the ripple rule.
+
+The rule has these consequences:
+
+* A load release that clips every phase isolates nothing, because a peer whose latest period is
+  clipped, or averages below one current unit, is on neither side.
+* Recovery on every phase in one cycle isolates nothing, because no clipped sample is left once
+  the phases read in range.
+* A recovery staggered by less than one period isolates nothing, because a run lasts only while
+  the last phase is still clipped and every other phase is out.
+* A phase that reads 0 while its peers carry current is isolated once its run reaches ``P``.
+  The first zero sample is strobed at most ``L + 15`` cycles after the current drops, the
+  deciding strobe comes at most 15 cycles after ``P`` has passed, and the outputs are low 3
+  cycles later. That is at most ``P + L + 33`` cycles, or 348 cycles at 2 MHz with ``L = 15``,
+  well inside two periods.
+
+The positive bit lags the period end by 20 cycles, and only the low side uses it. For a run of a
+healthy phase at the low clip this can add up to 20 cycles, which matters only when a phase sits
+below the ADC range while a peer's previous average was still positive. A rail with a single
+active phase never decides on a clipped sample.
+
+Note the weak spot of the rule. When every phase clips in the same cycle, each one's samples are
+lone until the first peer ends a clipped period. With three or more active phases that is a
+fraction of a period. With two it can come close to ``P``, and it can pass ``P`` if the peer's
+period end moves later because its duty is rising, so a two-phase rail that clips high as a
+whole can isolate a healthy phase.
 
 Isolation
 ~~~~~~~~~
 
 An isolation sets ``isolated`` and records its cause (the lowest fault code if several arrive in
 one cycle). It stays set until a ``PHASE_ISO`` clear arrives in a cycle where the stage fault and
-the current ADC silence level are both low and no new fault is detected. Dead-phase checks only
-see periods with a nonzero high time of at least ``DEAD_MIN_ON``, so a skipped period never
-counts as dead. A clear and a fault in the
+the current ADC silence level are both low and no new fault is detected. The ripple rule only
+sees pulsed periods, so a skipped period never counts as dead. A clear and a fault in the
 same cycle leave the phase isolated. ``iso_event`` pulses in the cycle ``isolated`` rises. A
 stage fault isolates a phase in any state, even an unused one, because the flag says the stage
 itself is unsafe.
@@ -1009,6 +1163,9 @@ NORMAL        UV, voltage ADC timeout or no phase left                     HICCU
                                                                            ``LATCH_MODE``
 CROWBAR       a sample at or below ``OV_RELEASE``                          HICCUP, or LATCHED with
                                                                            ``LATCH_MODE``
+CROWBAR       voltage ADC timeout (wins over a release sample)             HICCUP, or LATCHED with
+                                                                           ``LATCH_MODE``, timeout
+                                                                           record
 HICCUP        ``HICCUP_TIME * 1024`` cycles have passed and a restart is   NORMAL with ``restart``
               allowed
 HICCUP        the time has passed, but ``RETRY_LIMIT`` restarts have       LATCHED, retry-limit record
@@ -1092,6 +1249,12 @@ Job                 Property                                          Method
                     record, every event leaves its bit pending or     and 3 phases
                     sets overflow, count and head follow pushes and
                     pops
+``nvr_prot_dead``   a dead-phase isolation needs a dead period or     unbounded, PDR, one phase
+                    ``lone_dead``, which always isolates, and a       block and one rail block
+                    voltage ADC timeout in the crowbar ends it with
+                    its code, record and event
+``nvr_sense_run``   ``lone_dead`` only after lone clipped samples at  unbounded, PDR, one capture
+                    one end for ``P`` cycles, and always then         block, ``PERIOD`` up to 6
 ==================  ================================================  ==========================
 
 Unit boundaries

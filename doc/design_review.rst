@@ -3,8 +3,11 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
 the plan and worked concrete cases through it. A second review of the plan later added cases
-R1 to R5. Every fault they could show is listed here with its fix and the test or run that
-covers it. The fixes are part of the interface specification.
+R1 to R5. A third review, of the change that brought the pre-biased soft start, the clipped-sample
+dead-phase rule, the load-sized and fast phase add, the gain normalization and the crowbar
+timeout, was made on the changed design description before its RTL and added cases C1 to C11.
+Every fault they could show is listed here with its fix and the test or run that covers it. The
+fixes are part of the interface specification.
 
 Severity is high where the fault loses regulation, damages a power stage or breaks a stated
 target, and medium where it corrupts a measurement or a record.
@@ -145,3 +148,87 @@ target, and medium where it corrupts a measurement or a record.
      - Each phase finishes its old period with the old P and its frozen on-time, takes the new P
        at its own period start, and moves to its new offset by the bounded adjustment.
      - ``freq_change_one_pulse_per_period``
+   * - C1
+     - After a fast add the new phases wake for up to ``WAKE * 16`` cycles. A shed at the next
+       boundary takes the highest-indexed active phase, which may be the only one driving, and
+       the rail has no pulse for a period. A commit that lowers ``PHASE_MAX`` right after a fast
+       add does the same over several boundaries.
+     - high
+     - A shed takes the highest-indexed waking phase first, because it has never driven, and an
+       active phase only when none is waking.
+     - ``fast_add_and_hold`` and ``sized_add``, where the model checks every shed choice and phase state; proof ``nvr_phase``. No test yet sheds while a phase is waking.
+   * - C2
+     - The normalization counted waking phases. During a fast add from 3 to 12 phases the
+       loop ran for about a period at a quarter of its gain with three phases driving, and a
+       shed from 2 to 1 doubled the gain while the shed phase still drove.
+     - high
+     - The gain is normalized by the driving count ``Nd`` (active and shedding phases), latched
+       at hand-over and shown in ``STATUS``.
+     - ``nvr_comp`` unit testbench (``Nd`` changes around the hand-over, saturation at ``Nd = 1``); ``STATUS`` and duties against the model in every model-checked test
+   * - C3
+     - The merge rule read "settings of the update's cycle" and "a commit in the same cycle applies
+       from the next update" at once. Under the second reading a fast add in the cycle of a
+       commit that lowers ``PHASE_MAX`` from 12 to 6 takes ``N`` to 11.
+     - medium
+     - An update uses the settings active in its cycle, which in the cycle a commit becomes
+       visible are the new ones, so an add never takes ``N`` above the ``PHASE_MAX`` in force.
+     - model check of every active-count change in ``fast_add_and_hold`` and ``random_registers_seed*``; no directed test commits ``PHASE_MAX`` in the cycle of a fast add yet
+   * - C4
+     - A boundary check started one cycle before a fast add's update sheds a phase in the middle
+       of the load step it answers, on the current from before the step.
+     - medium
+     - A fast-add request drops boundary decisions still in flight, restarts both debounce
+       counts, and holds load sheds off for ``FAST_HOLD`` boundaries (0 acts as 1).
+     - ``fast_add_and_hold`` (no shed before ``FAST_HOLD`` plus ``DEBOUNCE`` boundaries)
+   * - C5
+     - Coefficients designed for ``S = 12`` do not fit a rail of a split large build, whose
+       sample rate is its own ``S`` times the switching frequency.
+     - medium
+     - No hardware change. The default sets are designed and their margins reported for each
+       build with every phase on one rail. A split needs its own set, which software writes.
+     - ``dv/model/design_coefficients.py`` in ``make test`` (margins per build and frequency)
+   * - C6
+     - The change added two cycles before the first MAC issue without restating the bounds. A
+       held sample now traces up to 34 cycles after its strobe.
+     - low
+     - The bounds table of the specification is restated (busy 14 and 15 cycles, held sample at
+       most 34 cycles from strobe to duty) and the assertions follow it.
+     - ``nvr_comp`` unit testbench (exact duty cycle of every sample, held and replaced); proofs ``nvr_comp`` and ``nvr_comp_small``; latency monitor
+   * - C7
+     - With a zero offset of 0 a peer clipped at code 0 passed the "at or above its zero offset"
+       test, so after a load release every phase counted lone clipped captures and was isolated.
+     - high
+     - Peers are judged on their latest period. A clipped peer period is never on the other side
+       of a clip, and for a low clip the peer's average must be above zero.
+     - ``iadc_clip_recovery``, ``iadc_clipped_averages_held``, ``iadc_saturation_load_release``; proof ``nvr_sense_run``
+   * - C8
+     - A voltage ADC that fails together with the OV (a common cause) ends the crowbar after
+       ``VADC_TIMEOUT``, and a shorted high side then pulls the output up unchecked.
+     - high
+     - Not adopted. The crowbar must end within a bound, because a silent ADC leaves the rail
+       blind. A shorted high side is not helped by the crowbar either, since the low side across
+       it shorts the input, and the stage fault isolates that phase. Each restart times out
+       again and ``RETRY_LIMIT`` or latch-off ends the series, with a record for each.
+     - ``ov_crowbar_vadc_silent_hiccup``, ``ov_crowbar_vadc_silent_latch``; proof ``nvr_prot_dead``
+   * - C9
+     - With no low side in all of soft start, a pre-charge above the target and a ``DMIN`` wide
+       enough to pulse keeps pumping the output through the diodes until it crosses OV.
+     - medium
+     - The low side is held off only while the soft-start ramp rises (``T`` below the committed
+       target). A ramp down drives the low side as in run, so the output follows ``T`` down.
+     - ``prebias_above_target``, ``prebias_start_30``, ``prebias_start_90``; ``nvr_dpwm`` unit testbench (soft segment)
+   * - C10
+     - Judging peers on their latest single sample misses a phase stuck at code 0 at light load,
+       where a peer's valley sample falls below zero current, and the fixed code 512 for a high
+       clip ignores the zero offset.
+     - medium
+     - Peers are judged on their latest period average and clip state instead of one sample.
+     - ``dead_phase_code_zero``, ``phase_loss_dead_phase``
+   * - C11
+     - Three lone captures span up to ``2P`` minus the pulse width, and two re-interleaved
+       periods of ``P + P/4`` take the isolation past the two-period bound.
+     - medium
+     - The rule counts time instead of captures. A run of lone clipped samples isolates once it
+       has lasted ``P`` cycles, so with strobes at most 16 cycles apart a phase that starts to
+       read 0 is off at most ``P + L + 35`` cycles later, inside two periods.
+     - ``dead_phase_code_zero``, ``dead_phase_points_of_period``; proofs ``nvr_sense_run`` and ``nvr_prot_dead``

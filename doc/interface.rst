@@ -147,6 +147,11 @@ latency is counted from the cycle of ``i_vadc_valid[r]`` to the cycle of the mat
 ``o_duty_valid[r]`` and is never more than 40 cycles. Duties of one rail come out in the order of
 their samples.
 
+The duty of a sample is traced 13 cycles after its update starts in one of the rail's own cycles
+and 14 cycles after one that starts in another cycle (see `Sample hold`_). A sample that is not
+held is therefore traced 17 or 18 cycles after its ``i_vadc_valid``, and a held one at most 34
+cycles after it.
+
 Number formats
 --------------
 
@@ -211,39 +216,56 @@ The reference model must reproduce the following bit for bit. ``sat32`` saturate
    ``D`` the droop, both taken in the cycle the trimmed sample is handed to the compensator
    (4 cycles after ``i_vadc_valid``) and held with it. A sample handed over 4 or more cycles
    after ``rail_current_valid`` uses the droop of that current, an earlier one the droop before.
+   The filter sees the normalized error ``e'[n] = sat16((e[n] * G(Nd) + 2048) >>> 12)``, where
+   ``Nd`` is the rail's driving count (its phases in the active or shedding state) in the
+   hand-over cycle, held with the sample, and ``G`` is the table below. ``Nd = 0`` counts as 1.
 2. Droop: ``D = min((R_LL * max(I_rail, 0)) >> 16, 4095)`` with ``R_LL`` from ``DROOP`` and
    ``I_rail`` the rail current of the most recent boundary (``R_LL`` as it was when that current
    arrived), recomputed by the time
    ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from soft start until the first
    rail current arrives.
 3. Products: each coefficient ``c`` multiplies a 32-bit operand. Error terms use
-   ``e << 16`` and output terms use the history value ``y``. A product is
+   ``e' << 16`` and output terms use the history value ``y``. A product is
    ``round20(c * operand)``.
 4. Partial sum: ``p[n] = 0`` and then, saturating after every addition, add the products of
-   ``b1 e[n-1]``, ``b2 e[n-2]``, ``b3 e[n-3]``, ``a2 y[n-2]``, ``a3 y[n-3]`` and ``a1 y[n-1]``
-   in that order.
-5. Output: ``u[n] = sat32(p[n] + round20(b0 * (e[n] << 16)))``.
+   ``b1 e'[n-1]``, ``b2 e'[n-2]``, ``b3 e'[n-3]``, ``a2 y[n-2]``, ``a3 y[n-3]`` and
+   ``a1 y[n-1]`` in that order.
+5. Output: ``u[n] = sat32(p[n] + round20(b0 * (e'[n] << 16)))``.
 6. History: ``y[n] = min(max(u[n], DMIN << 14), DMAX << 14)`` with ``DMIN`` and ``DMAX`` from
    ``DUTY_LIMIT``. Only ``y[n]`` enters the history.
 7. Boost: with ``BOOST`` enabled and ``|e[n]| > THR``,
-   ``b[n] = sign(e[n]) * ((|e[n]| - THR) << SHIFT)``, otherwise 0.
+   ``b[n] = sign(e[n]) * ((|e[n]| - THR) << SHIFT)``, otherwise 0. Boost uses the raw error.
 8. Duty: ``d[n] = min(max((y[n] >>> 14) + b[n], DMIN), DMAX)``, the traced value.
 9. On-time: ``t[n] = (d[n] * P) >> 12``, 15 bits.
 
-The limits ``DMIN`` and ``DMAX`` and the boost settings are latched with the sample together with
-``T`` and ``D``. An update still in flight when the rail leaves soft start or run, or protection
+The gain ``G(N) = round(4096 * 12 / N)`` is unsigned with 12 fraction bits.
+
+====  =====  =====  =====  =====  ====  ====  ====  ====  ====  ====  ====  ====
+N     1      2      3      4      5     6     7     8     9     10    11    12
+G     49152  24576  16384  12288  9830  8192  7022  6144  5461  4915  4468  4096
+====  =====  =====  =====  =====  ====  ====  ====  ====  ====  ====  ====  ====
+
+The loop gain from duty to output grows with the number of phases that drive, so we scale the
+error down by the same factor. At ``Nd = 12`` the gain is 1.0 and ``e' = e``, and the coefficients
+of both builds are designed as for a twelve-phase plant. Only the new error terms are scaled and
+the history keeps ``e'`` and ``y``, so a change of ``Nd`` moves the duty only through the new
+error terms, and in steady state (``e`` near 0) it does not move the duty. For example, at
+``Nd = 1`` an error of 2730 codes gives ``e' = 32760`` and an error of 2731 saturates at 32767.
+
+The limits ``DMIN`` and ``DMAX``, the boost settings and ``Nd`` are latched with the sample
+together with ``T`` and ``D``. An update still in flight when the rail leaves soft start or run, or protection
 leaves normal, is abandoned and produces no duty, and the on-time is 0 from the next cycle.
 
-The filter is ``u = b0 e[n] + b1 e[n-1] + b2 e[n-2] + b3 e[n-3] + a1 y[n-1] + a2 y[n-2] + a3 y[n-3]``.
+The filter is ``u = b0 e'[n] + b1 e'[n-1] + b2 e'[n-2] + b3 e'[n-3] + a1 y[n-1] + a2 y[n-2] + a3 y[n-3]``.
 For SciPy this is ``b = [b0, b1, b2, b3]`` and ``a = [1, -a1, -a2, -a3]``.
 
 All seven coefficients of one output come from the same bank, the bank that was active when
 that output's partial sum started. The partial sum of output ``n`` starts in the cycle sample
 ``n - 1`` starts its update (the cycle its trimmed sample is handed over, or later if it was
 held), so the first sample after a commit still uses the old bank and the one after it the new.
-The first output after soft start uses the bank active at the start. The history (``e`` and ``y`` of the last three samples) and
+The first output after soft start uses the bank active at the start. The history (``e'`` and ``y`` of the last three samples) and
 the partial sum are zero when the rail enters soft start, so the first output is
-``round20(b0 * (e[0] << 16))`` after saturation and clamps.
+``round20(b0 * (e'[0] << 16))`` after saturation and clamps.
 
 Sample hold
 ~~~~~~~~~~~
@@ -251,7 +273,7 @@ Sample hold
 An update starts in the cycle its trimmed sample is handed over (4 cycles after
 ``i_vadc_valid``) if the rail is free, and otherwise in the first cycle the rail is free again.
 Rail ``r`` owns the cycles in which the low bit of ``TIME`` equals ``r``. The rail is busy for the
-12 cycles after an update starts in one of its own cycles and for the 13 cycles after one that
+14 cycles after an update starts in one of its own cycles and for the 15 cycles after one that
 starts in another cycle. A sample that arrives while its rail is busy waits in a one-deep hold register
 and starts as soon as the rail is free, still within the 40-cycle bound. A sample that arrives
 while one is held replaces it. The replaced sample produces no duty and increments the rail's
@@ -303,6 +325,17 @@ whose length differs during re-interleaving, which can come out 1 or 2 counts sh
 
 In a skipped period the phase holds low, or off when the rail's ``DIODE_EMU`` bit is set.
 
+A soft start that ramps up must not discharge an output that is already charged, so it never turns
+a low side on. A period is a soft-start period when its rail is rising (see `Slewing`_) in the
+cycle before its first count (``c = 0``). This is the same cycle that decides whether the period
+drives at all, so a period never changes mode in its middle, and a period whose deciding cycle is
+the first one in which the rail is no longer rising is a normal period. In a soft-start period the pulse is
+placed as above, but the phase is off between pulses and through a skipped period, whatever
+``DIODE_EMU`` says. Periods that start in run, or in a soft start that slews the target down after
+a pre-charge above it, are normal, so a ramp down sinks current at the rate ``T`` sets. Dead time
+and the minimum times hold in every period, and the OV crowbar still drives the low side (see
+`Output priority`_).
+
 Interleaving
 ~~~~~~~~~~~~
 
@@ -346,13 +379,13 @@ Rail sequencing
 State             Behaviour
 ================  ==========================================================================
 OFF               master counter held, no requests, phases off with enables low
-SOFT_START        target slews from 0 to ``VTARGET``, UV masked, phases regulate
+SOFT_START        target waits for the first sample, then slews from it to ``VTARGET``, UV masked
 RUN               target slews to each committed ``VTARGET``
 FAULT             prot state is crowbar, hiccup or latched; compensator history cleared
 ================  ==========================================================================
 
-Setting ``EN`` moves an off rail to soft start, which enters run when the slewed target equals
-the committed target. Clearing ``EN`` moves the rail to off at once from any state and clears
+Setting ``EN`` moves an off rail to soft start, which enters run once the slewed target, loaded
+from the first sample, equals the committed target (see `Slewing`_). Clearing ``EN`` moves the rail to off at once from any state and clears
 its fault response, hiccup retry count and effective OV/UV window. A rail fault moves the rail to
 FAULT. A hiccup restart or a fault clear of a latched rail with ``EN`` set starts a new soft
 start.
@@ -360,10 +393,30 @@ start.
 Slewing
 ~~~~~~~
 
-The slewed target ``T`` is 12.16. In each cycle of soft start or run it moves toward the committed
-target by ``SLEW_RATE`` (0.16 codes per cycle) and stops on it exactly. A rate of 0 jumps in one
-cycle. ``T`` is 0 while the rail is off or in fault, so soft start is the same slew from zero.
-``STATUS.SLEW_DONE`` is high while ``T`` equals the committed target.
+The slewed target ``T`` is 12.16. In each cycle of run it moves toward the committed target by
+``SLEW_RATE`` (0.16 codes per cycle) and stops on it exactly. A rate of 0 jumps in one cycle.
+``T`` is 0 while the rail is off or in fault. ``STATUS.SLEW_DONE`` is high while ``T`` equals the
+committed target, and ``SLEW_VALUE`` shows the integer part of ``T``.
+
+Soft start begins its ramp at the output's present voltage. From the first cycle of soft start
+``T`` reads 0 and does not move until the hand-over cycle ``h`` of the first trimmed sample that
+the compensator takes in this soft start, that is, the first sample handed over while the rail
+is in soft start with protection normal. In cycle ``h`` the target is that sample's trimmed code
+``v`` with fraction 0, and the sample's error is formed against it, so
+``e[0] = sat16(v - D - v) = -D`` (normally 0, because ``D`` is 0 until the first rail current).
+From then on ``T`` moves one step per cycle as in run, so in cycle ``h + k`` it is ``v`` moved
+``k`` steps toward the committed target, up or down. For example, with ``v = 1000``,
+``VTARGET = 1600`` and ``SLEW_RATE = 0x0100``, ``T`` reads 1000 in cycle ``h`` and 1001 in cycle
+``h + 256``. A commit of ``VTARGET`` or ``SLEW`` during the wait or the ramp acts as in run.
+
+The rail enters run in the cycle after the first cycle from ``h + 1`` on in which ``T`` equals the
+committed target, and never during the wait, so a rail with ``VTARGET = 0`` also waits for its
+first sample. A pre-charge above the target therefore slews down in soft start, and one above
+the OV code trips OV on the first sample.
+
+The rail is rising in every cycle of soft start before ``h``, and in every cycle of soft start
+from ``h`` on in which ``T`` is below the committed target. The modulators read this level at each
+period start.
 
 Commit
 ~~~~~~
@@ -395,31 +448,103 @@ Phase management
 ----------------
 
 Every phase assigned to a rail is in one of the states off, waking, active, shedding or
-isolated. The active count ``N`` of a rail counts its waking and active phases.
+isolated. The active count ``N`` of a rail counts its waking and active phases, and the driving
+count ``Nd`` counts its active and shedding phases. Each rail has one update per cycle, which
+decides every phase move of that cycle. The moves show in ``PH_STATUS`` and ``N`` from the next
+cycle.
 
-* Soft start activates the lowest-indexed healthy assigned phases, ``min(PHASE_MAX, healthy)``
-  of them, directly (no wake time).
-* With ``AUTO`` set, at each boundary in run the rail current is compared with
-  ``N * ADD_LEVEL`` and ``(N - 1) * SHED_LEVEL``. After ``DEBOUNCE`` consecutive boundaries above
-  the add level the lowest-indexed healthy unused phase is added, if ``N < PHASE_MAX``. After
-  ``DEBOUNCE`` consecutive boundaries below the shed level the highest-indexed active phase is
-  shed, if ``N > PHASE_MIN``. The count restarts after every add or shed.
-* An added phase raises its enable, waits ``WAKE * 16`` cycles, and starts its first period at
-  its own slot offset.
-* A shed phase leaves ``N`` at once, completes the period it is in, including its pulse, and then
-  goes off with its enable low.
-* An isolation removes the phase at once. If that takes ``N`` below ``PHASE_MIN`` or to zero,
-  the lowest-indexed healthy unused phases are added in the same update, enough to restore
-  ``min(PHASE_MIN, healthy)``, and counted as present while they wake.
-* A shed that would leave the rail with no phase is cancelled. Add, shed and isolation requests
-  of one cycle are merged in one update.
-* A rail in soft start or run with no waking or active phase has no phase left, which is a rail
-  fault in the same cycle.
-* ``PHASE_MIN`` or ``PHASE_MAX`` of 0 acts as 1, and a ``PHASE_MIN`` above ``PHASE_MAX`` acts as
-  ``PHASE_MAX``. When a commit lowers ``PHASE_MAX`` below ``N``, one phase is shed at each
-  boundary until ``N`` fits, with or without ``AUTO``.
+Soft start activates the lowest-indexed healthy assigned phases, ``min(PHASE_MAX, healthy)`` of
+them, directly (no wake time). An added phase goes to waking, raises its enable, waits
+``WAKE * 16`` cycles, becomes active and starts its first period at its own slot offset. A shed
+active phase goes to shedding. It leaves ``N`` at once, completes the period it is in, including
+its pulse, and then goes off with its enable low. A shed waking phase goes off at once, because
+it has never driven.
+
+Adds
+~~~~
+
+Every add fills the rail up to a goal count. Healthy unused phases are added first, lowest index
+first, and when none is left, shedding phases are taken back, lowest index first, until ``N``
+reaches the goal or no candidate is left. A phase that is taken back returns to active if it is
+still inside its last period and to waking otherwise. There are three goals:
+
+* restore: whenever ``N`` is below ``PHASE_MIN`` in soft start or run with protection normal
+  (after an isolation, say), the goal is ``PHASE_MIN``;
+* sized add: the goal ``Nt`` the load calls for, after ``DEBOUNCE`` boundaries above the add
+  level (see `Load decisions`_);
+* fast add: the goal ``PHASE_MAX``, on a large error (see `Fast add`_).
+
+When several apply in one update the largest goal is used, and no goal exceeds ``PHASE_MAX``.
+
+Load decisions
+~~~~~~~~~~~~~~
+
+With ``AUTO`` set, every boundary of a rail in run has a decision, made in its update cycle 2
+cycles after its rail current (6 cycles after the boundary). The rail current ``I`` is compared
+with ``N * ADD_LEVEL``, ``(N - 1) * SHED_LEVEL`` and ``n * ADD_LEVEL`` for ``n`` from 1 to 11,
+all strictly and with ``N`` and the levels of the cycle of the rail current. ``PHASE_MIN``,
+``PHASE_MAX``, ``DEBOUNCE``, ``AUTO`` and the phase states are those of the update cycle.
+
+* Above the add level for ``DEBOUNCE`` consecutive boundaries, with ``N < PHASE_MAX``, the update
+  adds up to ``Nt = min(PHASE_MAX, 1 + #{n in 1..11 : I > n * ADD_LEVEL})``, the smallest count
+  ``n`` with ``I <= n * ADD_LEVEL``. For example, with ``ADD_LEVEL = 480`` (30 A) and
+  ``I = 2240`` (140 A) on a rail at ``N = 3``, ``Nt = 5`` and two phases are added.
+* Below the shed level for ``DEBOUNCE`` consecutive boundaries, with ``N > PHASE_MIN``, one phase
+  is shed: the highest-indexed waking phase if the rail has one, otherwise the highest-indexed
+  active phase.
 * A rail current that is both above the add level and below the shed level counts as above.
-* A shedding phase is taken back only when no unused healthy phase is left.
+* Both counts restart at zero after every add or shed, after every fast add, whenever ``AUTO`` is
+  clear and outside run. A ``DEBOUNCE`` of 0 acts as 1.
+* When ``N`` is above ``PHASE_MAX`` (after a commit lowered it), every boundary decision in run
+  sheds one phase by the same choice, with or without ``AUTO``.
+
+Fast add
+~~~~~~~~
+
+The compensator reports the error ``e`` of every sample it takes (step 1 of `Compensator
+arithmetic`_, before normalization) in cycle ``h + 1``, one cycle after the hand-over cycle
+``h``. In cycle ``h + 1`` the rail requests a fast add when ``AUTO`` is set, the rail is in run,
+protection is normal, ``FAST_LEVEL`` is not 0 and ``e > FAST_LEVEL`` (signed compare). The
+request is merged into the update of cycle ``h + 2`` if ``AUTO`` is still set, the rail is still
+in run and protection is still normal, and is dropped otherwise. That update fills the rail to
+``PHASE_MAX`` of cycle ``h + 2``, without debounce, so the added phases are waking and counted in
+``N`` from cycle ``h + 3``.
+
+Every fast-add update also starts a shed hold-off:
+
+* the decisions of boundaries whose rail current arrived in cycles ``h + 1`` and ``h + 2`` are
+  dropped, and both debounce counts restart at zero;
+* the decisions of the next ``FAST_HOLD`` boundaries (0 acts as 1) whose rail current arrives
+  after cycle ``h + 2`` shed no phase for load, and the shed count stays at zero through them;
+* sized adds and sheds for ``PHASE_MAX`` still happen during the hold-off;
+* a new fast-add update restarts the hold-off, and clearing ``AUTO``, leaving run or leaving
+  normal protection ends it.
+
+Isolation and limits
+~~~~~~~~~~~~~~~~~~~~
+
+An isolation removes the phase at once, in any state, and the restore goal then refills the rail
+in the same update, counting the new phases as present while they wake. A shed needs
+``N > PHASE_MIN`` after the isolations of the same update, so a shed never removes the last
+driving phase. A rail in soft start or run with no waking or active phase has no phase left, which
+is a rail fault in the same cycle. ``PHASE_MIN`` or ``PHASE_MAX`` of 0 acts as 1, and a
+``PHASE_MIN`` above ``PHASE_MAX`` acts as ``PHASE_MAX``.
+
+Merging
+~~~~~~~
+
+Isolation, add and shed requests of one cycle are merged in one update: isolations first, then
+adds to the largest goal, then a shed. A fast add cancels a load shed of the same update. An
+update uses the settings active in its cycle, which in the cycle a commit makes them visible are
+already the new ones, so adds never take ``N`` above the ``PHASE_MAX`` in force after the update.
+
+Driving count
+~~~~~~~~~~~~~
+
+``STATUS.Nd`` in cycle ``c`` is the number of the rail's phases that were active or shedding in
+cycle ``c - 1``, that is, the phases whose ``PH_STATUS`` state read 2 or 3 in cycle ``c - 1``. The
+compensator uses the ``Nd`` of the hand-over cycle, so it counts the phase states of the cycle
+before the hand-over. Both registers are read in the first access cycle.
 
 Current path and sharing
 ------------------------
@@ -477,16 +602,40 @@ current ADC timeout        no strobe for ``IADC_TIMEOUT`` cycles while the     i
                            phase is waking, active or shedding
 =========================  ==================================================  ===================
 
-Dead-phase detection uses each period's valley and peak captures of a phase that was high for at
-least ``DEAD_MIN_ON`` cycles, and at least one cycle, in that period, so a skipped period never
-counts as dead. Current ADC silence counts from the later of the last strobe and the phase's
-wake, so a phase whose ADC was silent while it was off is isolated only after ``IADC_TIMEOUT``
-cycles of waking, active or shedding. If neither capture is clipped (code 0 or 1023), the
-period is dead when ``peak - valley < DEAD_RIPPLE``. If both captures are clipped at the same end,
-the decision waits for the next capture of every other active phase of the rail. The period is
-dead if any of those is unclipped, and decides nothing if all are clipped, so a load release
-that clips every phase isolates none. The decision comes within one period. A peer capture in the same cycle as the suspect capture
-does not count as the next one. Otherwise the period decides nothing. One dead period isolates the phase.
+Current ADC silence counts from the later of the last strobe and the phase's wake, so a phase
+whose ADC was silent while it was off is isolated only after ``IADC_TIMEOUT`` cycles of waking,
+active or shedding.
+
+Dead-phase detection looks only at the captures of pulsed periods, the periods with a rising
+edge. A pulsed period in which the phase was high for at least ``DEAD_MIN_ON`` cycles (and at
+least one) and neither capture is clipped is dead when ``peak - valley < DEAD_RIPPLE``. One dead
+period isolates the phase.
+
+Clipped samples are judged by a rule of their own. A current sample is clipped low at code 0
+and clipped high at code 1023. The peers of phase ``p`` are the other phases of its rail in the
+active state (waking and shedding phases are not peers). In cycle ``t`` a peer is on the other
+side of a high clip when its latest period was not clipped. It is on the other side of a low
+clip when, in addition, its period average is at least 1 current unit. A period ends at its peak
+strobe, or at its phase start when it was skipped. It becomes the peer's latest period in the
+cycle after its end if the peer is active in that cycle. Its average counts for this rule from
+the 21st cycle after the end if the peer stays active through the 20 cycles after the end, and
+until then the previous average counts. A peer that leaves the active state loses its latest
+period and average, and it is on neither side until a new period has become its latest.
+
+A sample of phase ``p`` strobed in cycle ``t`` is lone clipped when ``p`` is active, the sample
+is clipped, ``p`` has at least one peer and every peer is on the other side of that clip, all in
+cycle ``t``. Each phase times a run of lone clipped samples:
+
+* A run starts at a lone clipped sample.
+* Any later sample of ``p`` that is not lone clipped at the same end breaks the run, and a lone
+  clipped sample at the other end starts a new one.
+* The run also ends when ``p`` leaves the active state or ``DEAD_RIPPLE`` is 0.
+* A lone clipped sample of the run strobed in cycle ``t`` isolates ``p`` with the dead-phase
+  cause when ``t - t0 >= P``, where ``t0`` is the cycle in which the first sample of the run
+  was strobed and ``P`` is the rail's active ``PERIOD`` in cycle ``t``.
+
+When the deciding sample is strobed in cycle ``t`` (for the ripple rule, the peak), the phase's
+PWM and enable are low from cycle ``t + 3``. ``DEAD_RIPPLE = 0`` turns both rules off.
 
 Phase isolation
 ~~~~~~~~~~~~~~~
@@ -511,12 +660,32 @@ voltage ADC timeout   no answer within ``VADC_TIMEOUT`` cycles of the oldest    
 no phase left         see `Phase management`_                                     off
 ====================  ==========================================================  ================
 
-Rail faults are detected only in soft start and run. Each ``i_vadc_valid`` strobe answers the
-oldest outstanding request of its rail, and a strobe with no request outstanding answers none.
-Requests are tracked only in soft start and run, so a rail enters soft start with nothing
-outstanding, and each request left unanswered raises the timeout once. In the crowbar the rail's phases that have
-their enable high are held low until a sample at or below ``OV_RELEASE`` arrives, and then they
-go off. A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles and
+Rail faults are detected only in soft start and run, and a voltage ADC timeout also in the
+crowbar. Each ``i_vadc_valid`` strobe answers the oldest outstanding request of its rail, and a
+strobe with no request outstanding answers none. Requests are tracked in soft start, run and the
+crowbar, so a rail enters soft start with nothing outstanding, and each request left unanswered
+raises the timeout once. In the crowbar the rail's phases that have their enable high are held
+low until a sample at or below ``OV_RELEASE`` arrives, and then they go off.
+
+A request issued in cycle ``R`` (``o_vadc_start`` high) that no strobe answers in cycles
+``R + 1`` to ``R + VADC_TIMEOUT`` raises the timeout in cycle ``R + VADC_TIMEOUT + 1``. A timeout
+raised while the rail is already in the crowbar ends the crowbar exactly as it would end run.
+The phases go off, a voltage ADC timeout record is logged after the OV record, ``FAULT_STATUS``
+shows the timeout code and the rail fault interrupt is raised. The rail then takes the timeout's
+response (hiccup, or latch-off with ``LATCH_MODE``) under the same retry rules as every other
+rail fault. When the timeout meets another request in the same cycle, the outcome is as follows:
+
+* A sample at or below ``OV_RELEASE`` does not change it. The timeout is logged and its response
+  taken.
+* A fault clear does not end a crowbar, so the timeout's response is taken, with the retry count
+  as the clear left it (zero).
+* If the rail turns off in that cycle (the cycle after the write that clears ``EN``), the rail
+  goes off and the timeout is not logged. A timeout raised one cycle earlier is logged, and the
+  rail goes off in the next cycle.
+* An OV sample and a timeout in the same cycle of run are both logged and the crowbar starts, as
+  for OV meeting any other rail fault.
+
+A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles and
 restarts with a soft start, or latches off when ``LATCH_MODE`` is set. Restarts count as
 consecutive until the rail has run in run state (not soft start) with normal protection for
 ``HICCUP_TIME * 1024`` cycles, or
@@ -571,11 +740,26 @@ commit request and boundary in one cycle                                        
 coefficient write and bank swap                                                          writes to either bank refused from the request until
                                                                                          swap done
 map write with a rail on                                                                 refused if it moves a phase to or from that rail
-FAULT_LOG read and new record in one cycle both happen, the read sees the log as it was
+FAULT_LOG read and new record in one cycle                                               both happen, the read sees the log as it was
 IRQ write 1 and new event in one cycle                                                   the event wins, the bit stays set
-PHASE_ISO clear and new fault in one cycle the fault wins, the phase stays isolated
+PHASE_ISO clear and new fault in one cycle                                               the fault wins, the phase stays isolated
 sample while the rail is busy                                                            held, a third replaces it and counts an overrun
-add, shed and isolation in one cycle                                                     merged in one update, isolation first
+add, shed and isolation in one cycle                                                     merged in one update, isolation first, then adds,
+                                                                                         then shed
+fast add and load shed in one update                                                     the shed is cancelled, the add fills to ``PHASE_MAX``
+fast add and isolation in one update                                                     the isolation first, then the fill to ``PHASE_MAX``
+                                                                                         replaces it
+fast add and commit                                                                      the update uses the settings of its cycle, new ones
+                                                                                         from the commit cycle on, and is dropped if ``AUTO``
+                                                                                         is clear by then
+fast add and ``PHASE_MAX`` shed in one update                                            nothing is added, one phase is shed, the hold-off
+                                                                                         starts
+fast add during a hold-off                                                               the hold-off restarts
+first soft-start sample and commit of ``VTARGET``                                        ``T`` is loaded, the steps after it go to the new
+                                                                                         target
+sample hand-over and a change of the driving count in one cycle                          the sample takes the count of that cycle, a phase that
+                                                                                         becomes active at the edge ending it is not counted
+period start decided in the cycle the soft-start condition ends                          the period is normal
 OV and another rail fault in one cycle                                                   crowbar, both logged
 two rails faulting in one cycle                                                          both logged, rail 0 first
 EN cleared during a pending commit                                                       commit completes at once
@@ -655,6 +839,7 @@ Offset  Register      Bits    Access  Reset      Field
 \                     19:16   RO      0          active count N
 \                     23:20   RO      see below  assigned count S
 \                     27:24   RO      see below  healthy assigned count
+\                     31:28   RO      0          driving count Nd
 0x08    PERIOD        10:0    RW S    600        P, counts
 0x0C    VTARGET       11:0    RW S    0          target code
 0x10    SLEW          15:0    RW S    0          slew rate, 0.16 codes per cycle
@@ -700,6 +885,8 @@ Offset  Register      Bits    Access  Reset      Field
 \                     11:8    RO      0          consecutive hiccup restarts
 0x64    WINDOW        11:0    RO      0xFFF      effective OV code
 \                     27:16   RO      0          effective UV code
+0x68    FAST_ADD      11:0    RW S    0          FAST_LEVEL, error codes, 0 disables the fast add
+\                     23:16   RW S    0          FAST_HOLD, boundaries, 0 acts as 1
 ======  ============  ======  ======  =========  =====================================================
 
 The assigned and healthy counts follow the map, so after reset they read ``NUM_PHASES`` for
