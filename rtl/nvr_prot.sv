@@ -42,6 +42,7 @@ module nvr_prot
     input logic [NUM_PHASES-1:0][ ICODE_W-1:0] i_capture_peak,
     input logic [NUM_PHASES-1:0][TIMING_W-1:0] i_capture_width,
     input logic [NUM_PHASES-1:0]               i_iadc_timeout,
+    input logic [NUM_PHASES-1:0]               i_lone_dead,
 
     // Phase and rail status
     input phase_state_e [NUM_PHASES-1:0]              i_phase_state,
@@ -79,8 +80,6 @@ module nvr_prot
   localparam int NUM_SOURCES = NUM_RAILS * RAIL_SOURCES + NUM_PHASES * PHASE_SOURCES;
   localparam int PHASE_BASE_INDEX = NUM_RAILS * RAIL_SOURCES;
 
-  logic [ NUM_PHASES-1:0][   NUM_PHASES-1:0] peer_active;
-  logic [ NUM_PHASES-1:0]                    capture_unclipped;
   logic [ NUM_PHASES-1:0]                    iso_new;
   logic                                      iso_event_r;
   logic [ NUM_PHASES-1:0][PHASE_SOURCES-1:0] phase_event;
@@ -90,22 +89,11 @@ module nvr_prot
   logic [NUM_SOURCES-1:0]                    log_push_source;
   logic [ APB_DATA_W-1:0]                    log_push_record;
 
-  // Active peers of the same rail
-  always_comb begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      for (int q = 0; q < NUM_PHASES; q++) begin
-        peer_active[p][q] = (q != p) && (i_phase_state[q] == PHASE_ACTIVE) &&
-            ((NUM_RAILS == 1) || (i_phase_rail[q] == i_phase_rail[p]));
-      end
-    end
-  end
-
   // Phase blocks
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
     fault_code_e iso_cause;
 
     nvr_prot_phase #(
-        .NUM_PHASES   (NUM_PHASES),
         .PHASE_SOURCES(PHASE_SOURCES)
     ) u_phase (
         .i_clk           (i_clk),
@@ -126,15 +114,12 @@ module nvr_prot
         .i_capture_valley(i_capture_valley[p]),
         .i_capture_peak  (i_capture_peak[p]),
         .i_capture_width (i_capture_width[p]),
-        .i_peer_active   (peer_active[p]),
-        .i_peer_capture  (i_capture_valid),
-        .i_peer_unclipped(capture_unclipped),
+        .i_lone_dead     (i_lone_dead[p]),
         .i_iso_clear     (i_iso_clear[p]),
         .o_isolated      (o_isolated[p]),
         .o_iso_cause     (iso_cause),
         .o_oc_cut        (o_oc_cut[p]),
         .o_oc_count      (o_oc_count[p]),
-        .o_unclipped     (capture_unclipped[p]),
         .o_iso_new       (iso_new[p]),
         .o_log_event     (phase_event[p])
     );

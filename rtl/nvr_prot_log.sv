@@ -248,7 +248,7 @@ module nvr_prot_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= DEPTH);
 
   // Log count matches the entries
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) |->
     count_r == $past(count_r + (LOG_PTR_W + 1)'(push) - (LOG_PTR_W + 1)'(i_pop)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty == (count_r == '0));
@@ -263,11 +263,11 @@ module nvr_prot_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_push_source & ~o_pending) == '0);
 
   // A pending bit falls only when its record is written
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) |-> ($past(o_pending & ~o_push_source) & ~o_pending) == '0);
 
   // Every event leaves its source pending, or raises overflow if the source was still pending
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) |-> ($past({i_phase_event, i_rail_event}) & ~o_pending) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ({i_phase_event, i_rail_event} & o_pending & ~o_push_source) != '0 |=> overflow_r);

@@ -2,13 +2,13 @@
 //
 // Each phase compares its raw current samples with its limit while the high side is on past
 // blanking, or while the rise of the present period is still ahead, and asks the modulator to cut
-// that period once. Stage faults, current ADC timeouts and dead periods isolate the phase in the
-// cycle after detection. ADC silence counts toward a timeout only from the later of the last
-// strobe and the wake. Isolation is sticky until a software clear arrives with no cause present.
+// that period once. Stage faults, current ADC timeouts, dead periods and a period-long run of
+// lone clipped samples isolate the phase in the cycle after detection. ADC silence counts toward a
+// timeout only from the later of the last strobe and the wake. Isolation is sticky until a
+// software clear arrives with no cause present.
 module nvr_prot_phase
   import nvr_pkg::*;
 #(
-    parameter int NUM_PHASES = 12,
     parameter int PHASE_SOURCES = 3
 ) (
     input logic i_clk,
@@ -27,17 +27,15 @@ module nvr_prot_phase
     input logic         i_phase_start,
 
     // Fault inputs
-    input logic                  i_stage_fault,
-    input logic                  i_iadc_valid,
-    input logic [   ICODE_W-1:0] i_iadc_data,
-    input logic                  i_iadc_silent,
-    input logic                  i_capture_valid,
-    input logic [   ICODE_W-1:0] i_capture_valley,
-    input logic [   ICODE_W-1:0] i_capture_peak,
-    input logic [  TIMING_W-1:0] i_capture_width,
-    input logic [NUM_PHASES-1:0] i_peer_active,
-    input logic [NUM_PHASES-1:0] i_peer_capture,
-    input logic [NUM_PHASES-1:0] i_peer_unclipped,
+    input logic                i_stage_fault,
+    input logic                i_iadc_valid,
+    input logic [ ICODE_W-1:0] i_iadc_data,
+    input logic                i_iadc_silent,
+    input logic                i_capture_valid,
+    input logic [ ICODE_W-1:0] i_capture_valley,
+    input logic [ ICODE_W-1:0] i_capture_peak,
+    input logic [TIMING_W-1:0] i_capture_width,
+    input logic                i_lone_dead,
 
     // Software clear
     input logic i_iso_clear,
@@ -47,7 +45,6 @@ module nvr_prot_phase
     output fault_code_e                     o_iso_cause,
     output logic                            o_oc_cut,
     output logic        [   OC_COUNT_W-1:0] o_oc_count,
-    output logic                            o_unclipped,
     output logic                            o_iso_new,
     output logic        [PHASE_SOURCES-1:0] o_log_event
 );
@@ -73,17 +70,13 @@ module nvr_prot_phase
 
   logic                             valley_clipped;
   logic                             peak_clipped;
-  logic                             both_low;
-  logic                             both_high;
   logic        [         ICODE_W:0] ripple;
   logic                             ripple_small;
+  logic                             dead_on;
   logic                             dead_check;
   logic                             dead_hit;
-  logic                             suspect;
-  logic                             peer_alive;
   logic                             ripple_dead;
-  logic        [    NUM_PHASES-1:0] wait_r;
-  logic        [    NUM_PHASES-1:0] wait_nxt;
+  logic                             lone_dead;
 
   logic        [IADC_TIMEOUT_W-1:0] awake_r;
   logic        [IADC_TIMEOUT_W-1:0] awake_nxt;
@@ -123,47 +116,23 @@ module nvr_prot_phase
     end
   end
 
-  // Dead phase
+  // Dead phase, ripple rule
   assign valley_clipped = (i_capture_valley == '0) || (i_capture_valley == ICODE_W'(ICODE_MAX));
   assign peak_clipped = (i_capture_peak == '0) || (i_capture_peak == ICODE_W'(ICODE_MAX));
-  assign both_low = (i_capture_valley == '0) && (i_capture_peak == '0);
-  assign both_high = (i_capture_valley == ICODE_W'(ICODE_MAX)) &&
-      (i_capture_peak == ICODE_W'(ICODE_MAX));
 
   // A peak below the valley wraps negative and counts as no ripple.
   assign ripple = {1'b0, i_capture_peak} - {1'b0, i_capture_valley};
   assign ripple_small = ripple[ICODE_W] || (ripple[ICODE_W-1:0] < i_dead_ripple);
 
   // A skipped period has no high time and never counts, whatever the minimum on-time
-  assign dead_check = i_capture_valid && (i_dead_ripple != '0) && (i_capture_width != '0) &&
+  assign dead_on = (i_dead_ripple != '0);
+  assign dead_check = i_capture_valid && dead_on && (i_capture_width != '0) &&
       (i_capture_width >= i_dead_min_on);
   assign ripple_dead = dead_check && !valley_clipped && !peak_clipped && ripple_small;
-  assign suspect = dead_check && (both_low || both_high);
 
-  // A phase with both captures clipped at one end is dead only if a peer of the rail shows an
-  // unclipped capture after it. We wait for each active peer's next capture instead of using its
-  // last one, because at a load release the peers whose captures come later clip as well.
-  assign peer_alive = driving && ((wait_r & i_peer_capture & i_peer_unclipped) != '0);
-  assign dead_hit = ripple_dead || peer_alive;
-
-  always_comb begin
-    wait_nxt = wait_r & i_peer_active & ~i_peer_capture;
-    if (!driving || isolated_r || peer_alive) begin
-      wait_nxt = '0;
-    end else if (suspect && (wait_r == '0)) begin
-      wait_nxt = i_peer_active;
-    end else if (i_capture_valid && !suspect) begin
-      wait_nxt = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wait_r <= '0;
-    end else begin
-      wait_r <= wait_nxt;
-    end
-  end
+  // Dead phase, run of lone clipped samples timed in the sense unit
+  assign lone_dead = i_lone_dead && dead_on;
+  assign dead_hit = ripple_dead || lone_dead;
 
   // Driven time since the wake
   assign awake_nxt = !driving ? '0 : (awake_r == AWAKE_MAX) ? awake_r : awake_r + 1'b1;
@@ -222,13 +191,12 @@ module nvr_prot_phase
   assign o_iso_cause = cause_r;
   assign o_oc_cut = oc_cut_r;
   assign o_oc_count = oc_count_r;
-  assign o_unclipped = !valley_clipped && !peak_clipped;
   assign o_iso_new = isolate_now && !isolated_r;
 
 `ifndef SYNTHESIS
   // verilog_format: off
   // Isolation is sticky unless a legal clear
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && $fell(isolated_r) |-> $past(i_iso_clear && !cause_present));
 
   // A new fault always wins over a clear
@@ -248,7 +216,11 @@ module nvr_prot_phase
 
   // Only a pulsed period can be dead
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ripple_dead || suspect |-> (i_capture_width != '0) && (i_capture_width >= i_dead_min_on));
+    ripple_dead |-> (i_capture_width != '0) && (i_capture_width >= i_dead_min_on));
+
+  // The clipped rule needs its own flag and the rule turned on
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dead_hit && !ripple_dead |-> i_lone_dead && dead_on);
 
   // At most one cut per period, and only for a driven phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) oc_hit |-> driving);

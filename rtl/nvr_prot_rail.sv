@@ -2,9 +2,9 @@
 //
 // A rail in soft start or run watches its trimmed samples against the effective window and takes
 // the voltage ADC timeout and the no-phase level from the other units. OV holds the rail in the
-// crowbar until a sample falls to the release code, every other fault turns it off at once, and
-// the rail then waits out the hiccup time or latches. The window widens at each commit and
-// narrows once the slew is over and a sample sits inside the new codes.
+// crowbar until a sample falls to the release code or the voltage ADC times out, every other
+// fault turns it off at once, and the rail then waits out the hiccup time or latches. The window
+// widens at each commit and narrows once the slew is over and a sample sits inside the new codes.
 module nvr_prot_rail
   import nvr_pkg::*;
 #(
@@ -82,6 +82,7 @@ module nvr_prot_rail
   logic                             no_phase_hit;
   logic                             off_hit;
   logic                             release_hit;
+  logic                             crowbar_vadc_hit;
 
   // Response
   prot_state_e                      state_r;
@@ -173,6 +174,7 @@ module nvr_prot_rail
   assign no_phase_hit = watching && i_no_phase;
   assign off_hit = uv_hit || vadc_hit || no_phase_hit;
   assign release_hit = i_vsample_valid && (i_vsample <= i_ov_release);
+  assign crowbar_vadc_hit = (state_r == PROT_CROWBAR) && !rail_off && i_vadc_timeout;
 
   // A fault clear ends the series in any state, and a restart in the same cycle starts a new one
   assign retry_now = i_fault_clear ? '0 : retry_r;
@@ -218,10 +220,14 @@ module nvr_prot_rail
         end
       end
 
+      // A silent ADC ends the crowbar as a timeout fault, ahead of a release in the same cycle
       PROT_CROWBAR: begin
-        if (release_hit) begin
+        if (crowbar_vadc_hit || release_hit) begin
           state_nxt  = off_response;
           hiccup_nxt = {i_hiccup_time, HICCUP_UNIT_SHIFT'(0)};
+        end
+        if (crowbar_vadc_hit) begin
+          last_fault_nxt = FAULT_VADC_TIMEOUT;
         end
       end
 
@@ -281,7 +287,7 @@ module nvr_prot_rail
       restart_r     <= restart_nxt;
       last_fault_r  <= last_fault_nxt;
       uv_run_r      <= uv_run_nxt;
-      fault_event_r <= ov_hit || off_hit || retry_hit;
+      fault_event_r <= ov_hit || off_hit || crowbar_vadc_hit || retry_hit;
     end
   end
 
@@ -290,7 +296,7 @@ module nvr_prot_rail
     o_log_event = '0;
     o_log_event[SRC_OV] = ov_hit;
     o_log_event[SRC_UV] = uv_hit;
-    o_log_event[SRC_VADC_TIMEOUT] = vadc_hit;
+    o_log_event[SRC_VADC_TIMEOUT] = vadc_hit || crowbar_vadc_hit;
     o_log_event[SRC_NO_PHASE] = no_phase_hit;
     o_log_event[SRC_RETRY_LIMIT] = retry_hit;
   end
@@ -306,19 +312,27 @@ module nvr_prot_rail
 `ifndef SYNTHESIS
   // verilog_format: off
   // Crowbar only after OV
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && state_r == PROT_CROWBAR && $past(state_r) != PROT_CROWBAR |->
     $past(ov_hit));
 
   // Rail faults only in soft start and run
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ov_hit || off_hit |-> i_rail_state == RAIL_SOFT_START || i_rail_state == RAIL_RUN);
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && $past(state_r) == PROT_NORMAL && state_r != PROT_NORMAL |->
     $past(i_rail_state == RAIL_SOFT_START || i_rail_state == RAIL_RUN));
 
+  // The crowbar never outlasts a voltage ADC timeout, which is logged and reported
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == PROT_CROWBAR && i_vadc_timeout |=> state_r != PROT_CROWBAR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == PROT_CROWBAR && i_vadc_timeout && !rail_off |->
+    o_log_event[SRC_VADC_TIMEOUT] ##1 fault_event_r && last_fault_r == FAULT_VADC_TIMEOUT &&
+    state_r == $past(off_response));
+
   // Restart only out of hiccup or latch-off
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && restart_r |->
     state_r == PROT_NORMAL && $past(state_r == PROT_HICCUP || state_r == PROT_LATCHED));
 

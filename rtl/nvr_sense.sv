@@ -2,7 +2,8 @@
 //
 // Each rail has its own voltage path with sample grid, trim pipeline and ADC timeout, and none of
 // it looks at another rail. The current path captures valley and peak per phase and trims them
-// through one multiplier on a fixed round that does not depend on which phases are running.
+// through one multiplier on a fixed round that does not depend on which phases are running. The
+// rail's crowbar state comes back from protection so that a silent ADC can still end it.
 module nvr_sense
   import nvr_pkg::*;
 #(
@@ -21,6 +22,7 @@ module nvr_sense
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [NUM_PHASES-1:0] i_phase_rail,
     input rail_state_e  [ NUM_RAILS-1:0] i_rail_state,
+    input prot_state_e  [ NUM_RAILS-1:0] i_prot_state,
 
     // Timebases and phases
     input logic         [ NUM_RAILS-1:0]               i_boundary,
@@ -56,16 +58,25 @@ module nvr_sense
     output logic        [NUM_PHASES-1:0][   ICODE_W-1:0] o_capture_peak,
     output logic        [NUM_PHASES-1:0][  TIMING_W-1:0] o_capture_width,
     output logic        [NUM_PHASES-1:0]                 o_iadc_timeout,
+    output logic        [NUM_PHASES-1:0]                 o_lone_dead,
     output logic        [ NUM_RAILS-1:0]                 o_rail_current_valid,
     output logic signed [ NUM_RAILS-1:0][RAIL_CUR_W-1:0] o_rail_current
 );
 
-  logic [NUM_PHASES-1:0][ICODE_W-1:0] zero;
-  logic [NUM_PHASES-1:0][IGAIN_W-1:0] gain;
+  logic [NUM_PHASES-1:0][ ICODE_W-1:0] zero;
+  logic [NUM_PHASES-1:0][ IGAIN_W-1:0] gain;
+  logic [ NUM_RAILS-1:0][PERIOD_W-1:0] period;
+  logic [ NUM_RAILS-1:0]               crowbar;
 
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_trim
     assign zero[phase] = i_phase_cfg[phase].ioffset;
     assign gain[phase] = i_phase_cfg[phase].igain;
+  end
+
+  // The crowbar of a rail that is turning off is not tracked
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
+    assign period[rail] = i_rail_cfg[rail].period;
+    assign crowbar[rail] = (i_prot_state[rail] == PROT_CROWBAR) && (i_rail_state[rail] != RAIL_OFF);
   end
 
   // Voltage path per rail
@@ -77,6 +88,7 @@ module nvr_sense
         .i_vgain         (i_rail_cfg[rail].vgain),
         .i_timeout       (i_rail_direct[rail].vadc_timeout),
         .i_rail_state    (i_rail_state[rail]),
+        .i_crowbar       (crowbar[rail]),
         .i_master_count  (i_master_count[rail]),
         .i_sample_step   (i_sample_step[rail]),
         .i_assigned_count(i_assigned_count[rail]),
@@ -100,6 +112,8 @@ module nvr_sense
       .i_gain              (gain),
       .i_latency           (i_global_cfg.iadc_latency),
       .i_timeout           (i_global_cfg.iadc_timeout),
+      .i_period            (period),
+      .i_dead_on           (i_global_cfg.dead_ripple != '0),
       .i_phase_rail        (i_phase_rail),
       .i_phase_state       (i_phase_state),
       .i_boundary          (i_boundary),
@@ -117,6 +131,7 @@ module nvr_sense
       .o_capture_peak      (o_capture_peak),
       .o_capture_width     (o_capture_width),
       .o_iadc_timeout      (o_iadc_timeout),
+      .o_lone_dead         (o_lone_dead),
       .o_rail_current_valid(o_rail_current_valid),
       .o_rail_current      (o_rail_current)
   );

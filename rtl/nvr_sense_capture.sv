@@ -3,8 +3,9 @@
 // We delay the rise and fall events of the modulator by the ADC conversion latency to line them
 // up with the strobes of samples taken at the edges. The valley is the last sample strobed before
 // the delayed rise and the peak the first one strobed after the delayed fall, which ends the
-// period. A skipped period ends at its phase start and reports the latest sample twice. The ADC
-// silence level is raised in every phase state, and protection decides when it counts.
+// period. A skipped period ends at its phase start and reports the latest sample twice. We also
+// time runs of lone clipped samples for the dead-phase rule and flag a run that lasts a period.
+// The ADC silence level is raised in every phase state, and protection decides when it counts.
 module nvr_sense_capture
   import nvr_pkg::*;
 (
@@ -14,6 +15,8 @@ module nvr_sense_capture
     // Settings and state
     input logic         [    IADC_LAT_W-1:0] i_latency,
     input logic         [IADC_TIMEOUT_W-1:0] i_timeout,
+    input logic         [      PERIOD_W-1:0] i_period,
+    input logic                              i_dead_on,
     input phase_state_e                      i_phase_state,
 
     // Modulator events
@@ -25,6 +28,8 @@ module nvr_sense_capture
     // Current ADC
     input logic               i_iadc_valid,
     input logic [ICODE_W-1:0] i_iadc_data,
+    input logic               i_lone_low,
+    input logic               i_lone_high,
 
     // Period captures
     output logic                o_capture_valid,
@@ -32,6 +37,7 @@ module nvr_sense_capture
     output logic [ ICODE_W-1:0] o_capture_peak,
     output logic [TIMING_W-1:0] o_capture_width,
     output logic                o_capture_clipped,
+    output logic                o_lone_dead,
     output logic                o_iadc_timeout
 );
 
@@ -39,6 +45,7 @@ module nvr_sense_capture
   localparam logic [TIMING_W-1:0] WIDTH_MAX = '1;
   localparam logic [IADC_TIMEOUT_W-1:0] SILENCE_MAX = '1;
   localparam logic [ICODE_W-1:0] CODE_MAX = ICODE_W'(ICODE_MAX);
+  localparam logic [PERIOD_W-1:0] RUN_AGE_MAX = '1;
 
   logic                      driven;
   logic                      isolated;
@@ -79,6 +86,18 @@ module nvr_sense_capture
   logic [       ICODE_W-1:0] capture_peak_r;
   logic [      TIMING_W-1:0] capture_width_r;
   logic                      capture_clipped_r;
+
+  // Runs of lone clipped samples
+  logic                      active;
+  logic                      lone_sample;
+  logic                      same_end;
+  logic                      run_r;
+  logic                      run_nxt;
+  logic                      run_high_r;
+  logic                      run_high_nxt;
+  logic [      PERIOD_W-1:0] run_age_r;
+  logic [      PERIOD_W-1:0] run_age_nxt;
+  logic                      lone_dead_r;
 
   // ADC silence
   logic [IADC_TIMEOUT_W-1:0] silence_r;
@@ -188,6 +207,41 @@ module nvr_sense_capture
   assign o_capture_width = capture_width_r;
   assign o_capture_clipped = capture_clipped_r;
 
+  // Run timing, the age is the number of cycles since the first sample of the run
+  assign active = (i_phase_state == PHASE_ACTIVE);
+  assign lone_sample = i_iadc_valid && (i_lone_low || i_lone_high);
+  assign same_end = run_r && (run_high_r ? i_lone_high : i_lone_low);
+
+  always_comb begin
+    run_nxt = run_r;
+    run_high_nxt = run_high_r;
+    run_age_nxt = !run_r ? '0 : (run_age_r == RUN_AGE_MAX) ? run_age_r : run_age_r + PERIOD_W'(1);
+    if (!active || !i_dead_on) begin
+      run_nxt = 1'b0;
+      run_age_nxt = '0;
+    end else if (i_iadc_valid && !same_end) begin
+      run_nxt = lone_sample;
+      run_high_nxt = i_lone_high;
+      run_age_nxt = lone_sample ? PERIOD_W'(1) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r       <= 1'b0;
+      run_high_r  <= 1'b0;
+      run_age_r   <= '0;
+      lone_dead_r <= 1'b0;
+    end else begin
+      run_r       <= run_nxt;
+      run_high_r  <= run_high_nxt;
+      run_age_r   <= run_age_nxt;
+      lone_dead_r <= active && i_dead_on && i_iadc_valid && same_end && (run_age_r >= i_period);
+    end
+  end
+
+  assign o_lone_dead = lone_dead_r;
+
   // ADC silence, a count of zero turns the check off
   assign silence_nxt = i_iadc_valid ? '0 :
       (silence_r == SILENCE_MAX) ? silence_r : silence_r + IADC_TIMEOUT_W'(1);
@@ -205,6 +259,27 @@ module nvr_sense_capture
   assign o_iadc_timeout = timeout_r;
 
 `ifndef SYNTHESIS
+  // A lone clipped sample is clipped at its own end
+  a_lone_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_iadc_valid && i_lone_low |-> (i_iadc_data == '0) && !i_lone_high);
+  a_lone_code_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_iadc_valid && i_lone_high |-> (i_iadc_data == CODE_MAX));
+
+  // A dead run has lasted a period of an active phase with the rule on
+  a_run_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lone_dead |-> $past(
+      run_r && active && i_dead_on && (run_age_r >= i_period)
+  ));
+
+  // Every sample of a run is lone at the same end
+  a_run_broken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_iadc_valid && !(i_lone_low || i_lone_high) |=> !run_r);
+  a_run_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active |=> !run_r);
+
   // One period end per cycle and never two in a row
   a_capture_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_capture_valid |=> !o_capture_valid);

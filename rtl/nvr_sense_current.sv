@@ -4,7 +4,10 @@
 // its own request slot. One trim multiplier serves all phases on a fixed 16-cycle round, phase p
 // owning round cycle p whether or not it has a request, so no phase or rail ever waits for
 // another. The result is written back as the phase's latest average three cycles after its slot,
-// and each rail sums the averages of its active and shedding phases at its own boundary.
+// and each rail sums the averages of its active and shedding phases at its own boundary. For the
+// dead-phase rule every active phase also keeps which side of a clip its latest period was on,
+// and each strobe is marked lone when it clips while all active peers of its rail read the other
+// side.
 module nvr_sense_current
   import nvr_pkg::*;
 #(
@@ -15,13 +18,15 @@ module nvr_sense_current
     input logic i_rst_n,
 
     // Settings and state
-    input logic         [    NUM_PHASES-1:0][ICODE_W-1:0] i_zero,
-    input logic         [    NUM_PHASES-1:0][IGAIN_W-1:0] i_gain,
-    input logic         [    IADC_LAT_W-1:0]              i_latency,
-    input logic         [IADC_TIMEOUT_W-1:0]              i_timeout,
-    input logic         [    NUM_PHASES-1:0]              i_phase_rail,
-    input phase_state_e [    NUM_PHASES-1:0]              i_phase_state,
-    input logic         [     NUM_RAILS-1:0]              i_boundary,
+    input logic         [    NUM_PHASES-1:0][ ICODE_W-1:0] i_zero,
+    input logic         [    NUM_PHASES-1:0][ IGAIN_W-1:0] i_gain,
+    input logic         [    IADC_LAT_W-1:0]               i_latency,
+    input logic         [IADC_TIMEOUT_W-1:0]               i_timeout,
+    input logic         [     NUM_RAILS-1:0][PERIOD_W-1:0] i_period,
+    input logic                                            i_dead_on,
+    input logic         [    NUM_PHASES-1:0]               i_phase_rail,
+    input phase_state_e [    NUM_PHASES-1:0]               i_phase_state,
+    input logic         [     NUM_RAILS-1:0]               i_boundary,
 
     // Modulator events
     input logic [NUM_PHASES-1:0] i_phase_start,
@@ -42,6 +47,7 @@ module nvr_sense_current
     output logic        [NUM_PHASES-1:0][ ICODE_W-1:0] o_capture_peak,
     output logic        [NUM_PHASES-1:0][TIMING_W-1:0] o_capture_width,
     output logic        [NUM_PHASES-1:0]               o_iadc_timeout,
+    output logic        [NUM_PHASES-1:0]               o_lone_dead,
 
     // Rail current
     output logic        [NUM_RAILS-1:0]                 o_rail_current_valid,
@@ -56,11 +62,26 @@ module nvr_sense_current
   // Valley plus peak is twice the average, hence one more shift than the gain fraction
   localparam int AVG_SHIFT = IGAIN_FRAC + 1;
   localparam logic signed [PART_W-1:0] ROUND_HALF = PART_W'(1) <<< (AVG_SHIFT - 1);
+  localparam logic [ICODE_W-1:0] CODE_MAX = ICODE_W'(ICODE_MAX);
+  // A period average counts for the dead-phase rule from the 21st cycle after its period ended,
+  // one cycle after the latest write-back of the shared multiplier.
+  localparam int LAG_W = 5;
+  localparam logic [LAG_W-1:0] LAG_CYCLES = LAG_W'(19);
 
   // Captures
   logic        [ NUM_PHASES-1:0]              capture_clipped;
   logic        [ NUM_PHASES-1:0]              driven;
   logic        [ NUM_PHASES-1:0]              driven_r;
+
+  // Sides of the latest period and lone clipped samples
+  logic        [ NUM_PHASES-1:0]              active;
+  logic        [ NUM_PHASES-1:0][  LAG_W-1:0] lag_r;
+  logic        [ NUM_PHASES-1:0]              settled;
+  logic        [ NUM_PHASES-1:0]              unclipped;
+  logic        [ NUM_PHASES-1:0]              unclipped_r;
+  logic        [ NUM_PHASES-1:0]              positive_r;
+  logic        [ NUM_PHASES-1:0]              lone_low;
+  logic        [ NUM_PHASES-1:0]              lone_high;
 
   // Request slots
   logic        [ NUM_PHASES-1:0]              request_r;
@@ -100,11 +121,33 @@ module nvr_sense_current
 
   // Per-phase captures
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_capture
+    logic [NUM_PHASES-1:0] peers;
+    logic [  PERIOD_W-1:0] period;
+
+    // Active peers on the same rail
+    for (genvar peer = 0; peer < NUM_PHASES; peer++) begin : g_peer
+      if (peer == phase) begin : g_self
+        assign peers[peer] = 1'b0;
+      end else begin : g_other
+        assign peers[peer] = active[peer] &&
+            ((NUM_RAILS == 1) || (i_phase_rail[peer] == i_phase_rail[phase]));
+      end
+    end
+
+    assign period = (NUM_RAILS == 1) ? i_period[0] : i_period[i_phase_rail[phase]];
+    assign active[phase] = (i_phase_state[phase] == PHASE_ACTIVE);
+    assign lone_low[phase] = active[phase] && (i_iadc_data[phase] == '0) && (peers != '0) &&
+        ((peers & ~(unclipped & positive_r)) == '0);
+    assign lone_high[phase] = active[phase] && (i_iadc_data[phase] == CODE_MAX) &&
+        (peers != '0) && ((peers & ~unclipped) == '0);
+
     nvr_sense_capture u_capture (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_latency        (i_latency),
         .i_timeout        (i_timeout),
+        .i_period         (period),
+        .i_dead_on        (i_dead_on),
         .i_phase_state    (i_phase_state[phase]),
         .i_phase_start    (i_phase_start[phase]),
         .i_phase_skipped  (i_phase_skipped[phase]),
@@ -112,11 +155,14 @@ module nvr_sense_current
         .i_phase_fall     (i_phase_fall[phase]),
         .i_iadc_valid     (i_iadc_valid[phase]),
         .i_iadc_data      (i_iadc_data[phase]),
+        .i_lone_low       (lone_low[phase]),
+        .i_lone_high      (lone_high[phase]),
         .o_capture_valid  (o_capture_valid[phase]),
         .o_capture_valley (o_capture_valley[phase]),
         .o_capture_peak   (o_capture_peak[phase]),
         .o_capture_width  (o_capture_width[phase]),
         .o_capture_clipped(capture_clipped[phase]),
+        .o_lone_dead      (o_lone_dead[phase]),
         .o_iadc_timeout   (o_iadc_timeout[phase])
     );
 
@@ -229,6 +275,41 @@ module nvr_sense_current
   assign o_phase_clipped = avg_clipped_r;
   assign o_phase_avg = avg_r;
 
+  // Side of the latest period of each active phase, the clip mark at once and the average once
+  // it has been written
+  always_comb begin
+    for (int phase = 0; phase < NUM_PHASES; phase++) begin
+      unclipped[phase] = o_capture_valid[phase] ? !capture_clipped[phase] : unclipped_r[phase];
+      settled[phase]   = (lag_r[phase] == LAG_W'(1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_r       <= '0;
+      unclipped_r <= '0;
+      positive_r  <= '0;
+    end else begin
+      for (int phase = 0; phase < NUM_PHASES; phase++) begin
+        if (!active[phase]) begin
+          lag_r[phase]       <= '0;
+          unclipped_r[phase] <= 1'b0;
+          positive_r[phase]  <= 1'b0;
+        end else begin
+          unclipped_r[phase] <= unclipped[phase];
+          if (o_capture_valid[phase]) begin
+            lag_r[phase] <= LAG_CYCLES;
+          end else if (lag_r[phase] != '0) begin
+            lag_r[phase] <= lag_r[phase] - LAG_W'(1);
+          end
+          if (settled[phase]) begin
+            positive_r[phase] <= ($signed(avg_r[phase]) > 0);
+          end
+        end
+      end
+    end
+  end
+
   // Rail sums over active and shedding phases
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
     logic [NUM_PHASES-1:0] summed;
@@ -259,6 +340,13 @@ module nvr_sense_current
       operand_valid_r |-> operand_phase_r == round_r - PHASE_IDX_W'(1));
 
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_check
+    // The side of a period is taken after its average has been written
+    a_settle_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        settled[phase] && !o_capture_valid[phase] && !$past(
+        o_capture_valid[phase]
+    ) |-> !request_r[phase]);
+
     // One average per period, a period never overwrites an unserved one
     a_one_average :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,10 +2,9 @@
 //
 // We request a conversion at each of the S grid points of the master counter, stepping a
 // next-event register by the sample step instead of multiplying. Every strobe of a rail that is
-// not off goes through offset subtract and a two-stage gain multiply and comes out trimmed exactly
-// four cycles later. Each strobe answers the oldest outstanding request, and a request that stays
-// unanswered past the programmed count raises one timeout pulse. Requests are tracked only in soft
-// start and run, so every soft start begins with nothing outstanding.
+// not off comes out offset and gain trimmed exactly four cycles later. Each strobe answers the
+// oldest outstanding request, and a request unanswered past the programmed count raises one
+// timeout pulse. Requests are tracked in soft start, run and the OV crowbar.
 module nvr_sense_volt
   import nvr_pkg::*;
 (
@@ -17,6 +16,7 @@ module nvr_sense_volt
     input logic        [       VGAIN_W-1:0] i_vgain,
     input logic        [VADC_TIMEOUT_W-1:0] i_timeout,
     input rail_state_e                      i_rail_state,
+    input logic                             i_crowbar,
 
     // Timebase
     input logic [PERIOD_W-1:0] i_master_count,
@@ -99,7 +99,7 @@ module nvr_sense_volt
   logic                                            timeout_r;
 
   assign rail_on = (i_rail_state != RAIL_OFF);
-  assign checking = (i_rail_state == RAIL_SOFT_START) || (i_rail_state == RAIL_RUN);
+  assign checking = (i_rail_state == RAIL_SOFT_START) || (i_rail_state == RAIL_RUN) || i_crowbar;
   assign accept = i_vadc_valid && rail_on;
 
   // Sample grid
@@ -301,7 +301,7 @@ module nvr_sense_volt
   a_request_rail_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_start |-> $past(rail_on));
 
-  // Timeouts only in soft start and run, and every soft start begins clean
+  // Timeouts only in soft start, run and the crowbar, and every soft start begins clean
   a_timeout_checking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_timeout |-> $past(checking));
   a_timeout_clean :
