@@ -36,6 +36,7 @@ module nvr_ctrl
     output rail_state_e  [ NUM_RAILS-1:0]              o_rail_state,
     output logic         [ NUM_RAILS-1:0][VCODE_W-1:0] o_target,
     output logic         [ NUM_RAILS-1:0]              o_slew_done,
+    output logic         [ NUM_RAILS-1:0]              o_soft_rising,
     output logic         [NUM_PHASES-1:0]              o_iso_clear,
     output logic         [ NUM_RAILS-1:0]              o_fault_clear,
     output logic                                       o_log_pop,
@@ -63,6 +64,7 @@ module nvr_ctrl
     input logic         [ NUM_RAILS-1:0][COUNT_W-1:0] i_active_count,
     input logic         [ NUM_RAILS-1:0][COUNT_W-1:0] i_assigned_count,
     input logic         [ NUM_RAILS-1:0][COUNT_W-1:0] i_healthy_count,
+    input logic         [ NUM_RAILS-1:0][COUNT_W-1:0] i_drive_count,
 
     // Protection
     input logic        [NUM_PHASES-1:0]                 i_isolated,
@@ -218,6 +220,7 @@ module nvr_ctrl
         .o_state             (o_rail_state[r]),
         .o_target            (o_target[r]),
         .o_slew_done         (o_slew_done[r]),
+        .o_soft_rising       (o_soft_rising[r]),
         .o_fault_clear       (o_fault_clear[r]),
         .o_on                (rail_on[r]),
         .o_swap_pending      (swap_pending[r]),
@@ -237,6 +240,7 @@ module nvr_ctrl
         .i_active_count      (i_active_count[r]),
         .i_assigned_count    (i_assigned_count[r]),
         .i_healthy_count     (i_healthy_count[r]),
+        .i_drive_count       (i_drive_count[r]),
         .i_prot_state        (i_prot_state[r]),
         .i_restart           (i_restart[r]),
         .i_last_fault        (i_last_fault[r]),

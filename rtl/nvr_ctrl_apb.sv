@@ -47,7 +47,7 @@ module nvr_ctrl_apb
 );
 
   localparam int GLOBAL_WORDS = 12;
-  localparam int RAIL_WORDS = 26;
+  localparam int RAIL_WORDS = 27;
   localparam int PHASE_WORDS = 7;
   localparam int BLOCK_W = 4;
   localparam int PHASE_SEL_W = 6;
@@ -207,26 +207,29 @@ module nvr_ctrl_apb
   assign o_prdata = prdata_r;
 
 `ifndef SYNTHESIS
+  // The flops hold random values until the first reset edge, so every check of registered
+  // state is disabled in reset, and the reset check looks one edge ahead.
+
   // Ready only in the second access cycle
   a_ready_second :
-  assert property (@(posedge i_clk) o_pready |-> $past(i_rst_n && first));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> $past(i_rst_n && first));
 
   a_ready_pulse :
-  assert property (@(posedge i_clk) o_pready |=> !o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
 
   a_error_with_ready :
-  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
 
   // No transfer completes in reset
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !o_pready);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
 
   a_refused_no_effect :
-  assert property (@(posedge i_clk) o_pslverr |-> !o_write && !o_read && (o_prdata == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> !o_write && !o_read && (o_prdata == '0));
 
   // Read data only with ready, and exactly the word of the first cycle
   a_prdata_with_ready :
-  assert property (@(posedge i_clk) !o_pready |-> (o_prdata == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_pready |-> (o_prdata == '0));
 
   a_prdata_captured :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
@@ -236,12 +239,12 @@ module nvr_ctrl_apb
   )));
 
   a_peek_onehot :
-  assert property (@(posedge i_clk) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_peek_global, o_peek_rail, o_peek_coef, o_peek_phase}
   ));
 
   a_select_onehot :
-  assert property (@(posedge i_clk) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_select_global, o_select_rail, o_select_coef, o_select_phase}
   ));
 `endif

@@ -1,8 +1,9 @@
 // Registers, commit, sequencer, slewing and telemetry of one rail.
 // Shadowed fields are written to a shadow copy and move to the active copy in one cycle when a
 // requested commit fires, on the next edge for an off rail or at a period boundary otherwise.
-// The sequencer follows EN and the protection state, and the slewed target walks toward the
-// committed target in a 12.16 accumulator whose compare logic avoids a carry chain in series
+// The sequencer follows EN and the protection state. Soft start holds the slewed target at zero
+// until the first sample it hands to the compensator, loads that sample, and then walks toward
+// the committed target in a 12.16 accumulator whose compare logic avoids a carry chain in series
 // with the step adder.
 module nvr_ctrl_rail
   import nvr_pkg::*;
@@ -33,6 +34,7 @@ module nvr_ctrl_rail
     output rail_state_e                o_state,
     output logic         [VCODE_W-1:0] o_target,
     output logic                       o_slew_done,
+    output logic                       o_soft_rising,
     output logic                       o_fault_clear,
     output logic                       o_on,
     output logic                       o_swap_pending,
@@ -56,6 +58,7 @@ module nvr_ctrl_rail
     input logic        [   COUNT_W-1:0] i_active_count,
     input logic        [   COUNT_W-1:0] i_assigned_count,
     input logic        [   COUNT_W-1:0] i_healthy_count,
+    input logic        [   COUNT_W-1:0] i_drive_count,
     input prot_state_e                  i_prot_state,
     input logic                         i_restart,
     input logic        [           3:0] i_last_fault,
@@ -112,6 +115,10 @@ module nvr_ctrl_rail
       RREG_PHASE_LEVEL: begin
         word[PHASE_LEVEL_ADD_LSB+:PHASE_LEVEL_ADD_W]   = cfg.add_level;
         word[PHASE_LEVEL_SHED_LSB+:PHASE_LEVEL_SHED_W] = cfg.shed_level;
+      end
+      RREG_FAST_ADD: begin
+        word[FAST_ADD_LEVEL_LSB+:FAST_ADD_LEVEL_W] = cfg.fast_level;
+        word[FAST_ADD_HOLD_LSB+:FAST_ADD_HOLD_W]   = cfg.fast_hold;
       end
       RREG_SHARE: begin
         word[SHARE_KP_LSB+:SHARE_KP_W] = cfg.share_kp;
@@ -174,6 +181,10 @@ module nvr_ctrl_rail
         result.add_level  = word[PHASE_LEVEL_ADD_LSB+:PHASE_LEVEL_ADD_W];
         result.shed_level = word[PHASE_LEVEL_SHED_LSB+:PHASE_LEVEL_SHED_W];
       end
+      RREG_FAST_ADD: begin
+        result.fast_level = word[FAST_ADD_LEVEL_LSB+:FAST_ADD_LEVEL_W];
+        result.fast_hold  = word[FAST_ADD_HOLD_LSB+:FAST_ADD_HOLD_W];
+      end
       RREG_SHARE: begin
         result.share_kp = word[SHARE_KP_LSB+:SHARE_KP_W];
         result.share_ki = word[SHARE_KI_LSB+:SHARE_KI_W];
@@ -205,7 +216,7 @@ module nvr_ctrl_rail
   endfunction
 
   function automatic logic is_shadowed(input logic [7:0] offset);
-    return (offset >= RREG_PERIOD) && (offset <= RREG_VTRIM);
+    return ((offset >= RREG_PERIOD) && (offset <= RREG_VTRIM)) || (offset == RREG_FAST_ADD);
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] byte_mask(input logic [3:0] strb);
@@ -227,6 +238,7 @@ module nvr_ctrl_rail
   logic                             commit_r;
   rail_state_e                      state_r;
   logic        [      TARGET_W-1:0] slew_r;
+  logic                             waiting_r;
   logic                             slew_done_r;
   logic                             fault_clear_r;
   logic                             slew_done_q;
@@ -369,7 +381,7 @@ module nvr_ctrl_rail
         RAIL_SOFT_START: begin
           if (i_prot_state != PROT_NORMAL) begin
             state_nxt = RAIL_FAULT;
-          end else if (slew_done_r) begin
+          end else if (slew_done_r && !waiting_r) begin
             state_nxt = RAIL_RUN;
           end
         end
@@ -415,19 +427,32 @@ module nvr_ctrl_rail
   logic                hit_down;
   logic [TARGET_W-1:0] slew_nxt;
   logic                slew_done_nxt;
+  logic                load;
+  logic                waiting_nxt;
+  logic [TARGET_W-1:0] base;
 
   assign running = (state_r == RAIL_SOFT_START) || (state_r == RAIL_RUN);
   assign running_nxt = (state_nxt == RAIL_SOFT_START) || (state_nxt == RAIL_RUN);
-  assign slew_int = slew_r[TARGET_W-1:FRAC_W];
-  assign slew_frac = slew_r[FRAC_W-1:0];
+
+  // Soft start waits at zero for its first sample. The sample is loaded under the same condition
+  // as the compensator takes it, and it bypasses the register in its hand-over cycle, so the
+  // compensator forms that sample's error against the loaded target.
+  assign load = waiting_r && i_vsample_valid && (state_r == RAIL_SOFT_START)
+      && (i_prot_state == PROT_NORMAL);
+  assign waiting_nxt = (state_nxt == RAIL_SOFT_START)
+      && ((state_r != RAIL_SOFT_START) || (waiting_r && !load));
+  assign base = load ? {i_vsample, FRAC_W'(0)} : slew_r;
+
+  assign slew_int = base[TARGET_W-1:FRAC_W];
+  assign slew_frac = base[FRAC_W-1:0];
   assign slew_int_inc = slew_int + VCODE_W'(1);
   assign goal = active_r.vtarget;
   assign goal_nxt = commit_go ? shadow_r.vtarget : active_r.vtarget;
   assign rate = active_r.slew_rate;
   assign goal_full = {goal, FRAC_W'(0)};
   assign frac_sum = {1'b0, slew_frac} + {1'b0, rate};
-  assign step_up = slew_r + TARGET_W'(rate);
-  assign step_down = slew_r - TARGET_W'(rate);
+  assign step_up = base + TARGET_W'(rate);
+  assign step_down = base - TARGET_W'(rate);
   assign below = (slew_int < goal);
   assign above = (slew_int > goal) || ((slew_int == goal) && (slew_frac != '0));
 
@@ -442,7 +467,7 @@ module nvr_ctrl_rail
   assign hit_down = (slew_frac == rate) && (slew_int == goal_nxt);
 
   always_comb begin
-    if (!running || !running_nxt) begin
+    if (!running || !running_nxt || (waiting_r && !load)) begin
       slew_nxt = '0;
       slew_done_nxt = (goal_nxt == '0);
     end else if ((rate == '0) || !(below || above)
@@ -462,11 +487,16 @@ module nvr_ctrl_rail
     if (!i_rst_n) begin
       slew_r <= '0;
       slew_done_r <= RST_STATUS[STATUS_SLEW_DONE_BIT];
+      waiting_r <= 1'b0;
     end else begin
       slew_r <= slew_nxt;
       slew_done_r <= slew_done_nxt;
+      waiting_r <= waiting_nxt;
     end
   end
+
+  // No sinking while the soft start ramp rises
+  assign o_soft_rising = (state_r == RAIL_SOFT_START) && ((waiting_r && !load) || below);
 
   // Telemetry averages
   // The voltage average is never negative, so its sign bit goes unread
@@ -543,6 +573,7 @@ module nvr_ctrl_rail
         word[STATUS_ACTIVE_COUNT_LSB+:STATUS_ACTIVE_COUNT_W] = i_active_count;
         word[STATUS_ASSIGNED_COUNT_LSB+:STATUS_ASSIGNED_COUNT_W] = i_assigned_count;
         word[STATUS_HEALTHY_COUNT_LSB+:STATUS_HEALTHY_COUNT_W] = i_healthy_count;
+        word[STATUS_DRIVE_COUNT_LSB+:STATUS_DRIVE_COUNT_W] = i_drive_count;
       end
       RREG_VADC_TIMEOUT: word[VADC_TIMEOUT_VALUE_LSB+:VADC_TIMEOUT_VALUE_W] = vadc_timeout_r;
       RREG_HICCUP: begin
@@ -624,6 +655,27 @@ module nvr_ctrl_rail
 
   a_slew_zero_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !running |-> (slew_r == '0));
+
+  // The wait for the first sample holds the target at zero, only in soft start
+  a_wait_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      waiting_r |-> (slew_r == '0) && (state_r == RAIL_SOFT_START));
+
+  // The loaded sample is the target the compensator sees
+  a_load_bypass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> (o_target == i_vsample));
+
+  // Fast add settings move only with a commit
+  a_fast_add_atomic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && ((active_r.fast_level != $past(
+      active_r.fast_level
+  )) || (active_r.fast_hold != $past(
+      active_r.fast_hold
+  ))) |-> commit_r && (active_r == $past(
+      shadow_r
+  )));
 
   a_period_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

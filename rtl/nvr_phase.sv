@@ -1,8 +1,8 @@
 // Phase management, the single owner of every rail's active set.
-// Each rail's decision block merges isolations, debounced add and shed requests and the
-// restore rule into one update per cycle, and this module applies it to the per-phase states
-// together with wake timers, shed completion and isolation. The counts and the no-phase flag are
-// registered with the states they describe, and the slot block turns the states into offsets.
+// Each rail's decision block merges isolations, sized and fast adds, sheds and the restore rule
+// into one update per cycle, and this module applies it to the per-phase states together with
+// wake timers, shed completion and isolation. The counts and the no-phase flag are registered
+// with the states they describe, and the slot block turns the states into offsets.
 module nvr_phase
   import nvr_pkg::*;
 #(
@@ -24,6 +24,8 @@ module nvr_phase
     input  prot_state_e  [ NUM_RAILS-1:0]                 i_prot_state,
     input  logic         [ NUM_RAILS-1:0]                 i_rail_current_valid,
     input  logic signed  [ NUM_RAILS-1:0][RAIL_CUR_W-1:0] i_rail_current,
+    input  logic         [ NUM_RAILS-1:0]                 i_error_valid,
+    input  logic signed  [ NUM_RAILS-1:0][     ERR_W-1:0] i_error,
     input  logic         [NUM_PHASES-1:0]                 i_isolated,
     input  logic         [NUM_PHASES-1:0]                 i_phase_running,
     input  logic         [NUM_PHASES-1:0]                 i_shed_done,
@@ -32,6 +34,7 @@ module nvr_phase
     output logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] o_active_count,
     output logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] o_assigned_count,
     output logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] o_healthy_count,
+    output logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] o_drive_count,
     output logic         [ NUM_RAILS-1:0][  PERIOD_W-1:0] o_sample_step,
     output logic         [ NUM_RAILS-1:0]                 o_no_phase
 );
@@ -107,6 +110,8 @@ module nvr_phase
         .i_prot_state      (i_prot_state[r]),
         .i_current_valid   (i_rail_current_valid[r]),
         .i_current         ($signed(i_rail_current[r])),
+        .i_error_valid     (i_error_valid[r]),
+        .i_error           ($signed(i_error[r])),
         .i_active_count    (active_count_r[r]),
         .i_member          (member[r]),
         .i_isolated        (i_isolated),
@@ -142,7 +147,8 @@ module nvr_phase
       end else if (clear[rail]) begin
         state_nxt[p] = PHASE_OFF;
       end else if (shed[rail][p]) begin
-        state_nxt[p] = PHASE_SHED;
+        // A waking phase has no period to finish
+        state_nxt[p] = waking[p] ? PHASE_OFF : PHASE_SHED;
       end else begin
         case (state_r[p])
           PHASE_WAKE: begin
@@ -187,25 +193,34 @@ module nvr_phase
   end
 
   // Rail counts
-  logic [NUM_RAILS-1:0][COUNT_W-1:0] assigned_count_r;
-  logic [NUM_RAILS-1:0][COUNT_W-1:0] healthy_count_r;
-  logic [NUM_RAILS-1:0]              no_phase_r;
+  logic [ NUM_RAILS-1:0][COUNT_W-1:0] assigned_count_r;
+  logic [ NUM_RAILS-1:0][COUNT_W-1:0] healthy_count_r;
+  logic [ NUM_RAILS-1:0]              no_phase_r;
+  logic [ NUM_RAILS-1:0][COUNT_W-1:0] drive_count_r;
+
+  // The driving count is taken from the registered states, so it trails them by one cycle and
+  // stays off the path of the update.
+  logic [NUM_PHASES-1:0]              driving;
+
+  assign driving = active | shedding;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_count_r   <= '0;
+      active_count_r      <= '0;
       // Every phase resets assigned to rail 0
       assigned_count_r    <= '0;
       healthy_count_r     <= '0;
       assigned_count_r[0] <= COUNT_W'(NUM_PHASES);
       healthy_count_r[0]  <= COUNT_W'(NUM_PHASES);
-      no_phase_r       <= '0;
+      no_phase_r          <= '0;
+      drive_count_r       <= '0;
     end else begin
       for (int r = 0; r < NUM_RAILS; r++) begin
         active_count_r[r]   <= active_count_nxt[r];
         assigned_count_r[r] <= count_ones(member[r]);
         healthy_count_r[r]  <= count_ones(member[r] & ~i_isolated);
         no_phase_r[r]       <= no_phase_nxt[r];
+        drive_count_r[r]    <= count_ones(member[r] & driving);
       end
     end
   end
@@ -241,6 +256,7 @@ module nvr_phase
   assign o_assigned_count = assigned_count_r;
   assign o_healthy_count = healthy_count_r;
   assign o_no_phase = no_phase_r;
+  assign o_drive_count = drive_count_r;
 
 `ifndef SYNTHESIS
   // Rail view one cycle back, the cycle of the update
@@ -248,6 +264,9 @@ module nvr_phase
   logic [NUM_RAILS-1:0] rail_normal_q;
   logic [NUM_RAILS-1:0][COUNT_W-1:0] max_count_q;
   logic [NUM_PHASES-1:0] isolated_q;
+  logic [NUM_PHASES-1:0] driving_q;
+  logic [NUM_RAILS-1:0][NUM_PHASES-1:0] member_q;
+  logic [NUM_RAILS-1:0] shed_active_q;
   logic started_q;
 
   always_ff @(posedge i_clk) begin
@@ -256,6 +275,9 @@ module nvr_phase
       rail_normal_q <= '0;
       max_count_q   <= '0;
       isolated_q    <= '0;
+      driving_q     <= '0;
+      member_q      <= '0;
+      shed_active_q <= '0;
       started_q     <= 1'b0;
     end else begin
       for (int r = 0; r < NUM_RAILS; r++) begin
@@ -264,7 +286,12 @@ module nvr_phase
         max_count_q[r] <= (i_rail_cfg[r].phase_max == '0) ? COUNT_W'(1) : i_rail_cfg[r].phase_max;
       end
       isolated_q <= i_isolated;
-      started_q  <= 1'b1;
+      driving_q  <= driving;
+      member_q   <= member;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        shed_active_q[r] <= (shed[r] & active) != '0;
+      end
+      started_q <= 1'b1;
     end
   end
 
@@ -291,6 +318,18 @@ module nvr_phase
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (started_q && rail_on_q[r] && rail_normal_q[r] && (usable_member != '0)) |->
         (active_count_r[r] != '0));
+
+    // The driving count is the active and shedding phases of the cycle before
+    drive_count_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_q |-> (drive_count_r[r] == count_ones(
+        driving_q & member_q[r]
+    )));
+
+    // A shed never takes the last driving phase
+    shed_leaves_driver :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shed_active_q[r] |-> ((member[r] & active) != '0));
 
     // An update never raises the count above the maximum
     rise_within_maximum :

@@ -1,8 +1,9 @@
 // Add, shed and restore decisions of one rail.
-// Each cycle we merge isolations, the debounced add or shed request and the restore rule into
-// one set of phase moves and the count that results. Isolated phases are taken out first, a
-// shed needs more than the minimum left after that, and a rail below its minimum takes the
-// lowest-indexed healthy unused phases at once, or takes back a shedding phase if none is left.
+// Each cycle we merge isolations, the debounced sized add or shed, a fast add from the error
+// strobe and the restore rule into one set of phase moves and the count that results. Every add
+// fills the rail up to a goal count (the minimum, the count the load calls for, or the maximum),
+// taking unused phases first and then shedding ones, and a shed needs more than the minimum left.
+// A fast add drops the boundary decisions in flight and holds off load sheds for a few boundaries.
 module nvr_phase_rail
   import nvr_pkg::*;
 #(
@@ -18,6 +19,8 @@ module nvr_phase_rail
     input  prot_state_e                  i_prot_state,
     input  logic                         i_current_valid,
     input  logic signed [RAIL_CUR_W-1:0] i_current,
+    input  logic                         i_error_valid,
+    input  logic signed [     ERR_W-1:0] i_error,
     input  logic        [   COUNT_W-1:0] i_active_count,
     input  logic        [NUM_PHASES-1:0] i_member,
     input  logic        [NUM_PHASES-1:0] i_isolated,
@@ -38,6 +41,7 @@ module nvr_phase_rail
   localparam int LIMIT_W = LEVEL_W + COUNT_W;
 
   localparam int WIDE = 2 * NUM_PHASES;
+  localparam int SIZE_STEPS = (NUM_PHASES > 1) ? NUM_PHASES - 1 : 1;
   localparam int LEAVES = 1 << $clog2(WIDE);
 
   // Balanced adder tree, so a count is a few short adds deep
@@ -106,15 +110,33 @@ module nvr_phase_rail
     end
   end
 
-  // Current against the levels
-  logic signed [RAIL_CUR_W-1:0] current_r;
-  logic                         current_valid_r;
-  logic        [   LIMIT_W-1:0] add_limit_r;
-  logic        [   LIMIT_W-1:0] shed_limit_r;
-  logic                         verdict_r;
-  logic                         above_r;
-  logic                         below_r;
-  logic        [   COUNT_W-1:0] count_less_one;
+  // Fast add request, one cycle after the error strobe
+  logic fast_r;
+  logic fast_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fast_r <= 1'b0;
+    end else begin
+      fast_r <= auto_run && i_error_valid && (i_cfg.fast_level != '0) &&
+          (i_error > $signed(ERR_W'(i_cfg.fast_level)));
+    end
+  end
+
+  assign fast_go = fast_r && auto_run;
+
+  // Current against the levels, latch and then compare. A fast add drops the boundaries that
+  // are still in these two stages.
+  logic signed [RAIL_CUR_W-1:0]              current_r;
+  logic                                      current_valid_r;
+  logic        [   LIMIT_W-1:0]              add_limit_r;
+  logic        [   LIMIT_W-1:0]              shed_limit_r;
+  logic        [SIZE_STEPS-1:0][LIMIT_W-1:0] size_limit_r;
+  logic                                      verdict_r;
+  logic                                      above_r;
+  logic                                      below_r;
+  logic        [SIZE_STEPS-1:0]              over_r;
+  logic        [   COUNT_W-1:0]              count_less_one;
 
   assign count_less_one = (i_active_count == '0) ? '0 : i_active_count - 1'b1;
 
@@ -124,19 +146,36 @@ module nvr_phase_rail
       current_valid_r <= 1'b0;
       add_limit_r     <= '0;
       shed_limit_r    <= '0;
+      size_limit_r    <= '0;
       verdict_r       <= 1'b0;
       above_r         <= 1'b0;
       below_r         <= 1'b0;
+      over_r          <= '0;
     end else begin
       current_r <= i_current;
-      current_valid_r <= i_current_valid;
+      current_valid_r <= i_current_valid && !fast_go;
       add_limit_r <= scale_level(i_active_count, i_cfg.add_level);
       shed_limit_r <= scale_level(count_less_one, i_cfg.shed_level);
-      verdict_r <= current_valid_r;
-      above_r <= $signed({current_r[RAIL_CUR_W-1], current_r}) > $signed({1'b0, add_limit_r});
-      below_r <= $signed({current_r[RAIL_CUR_W-1], current_r}) < $signed({1'b0, shed_limit_r});
+      for (int n = 0; n < SIZE_STEPS; n++) begin
+        size_limit_r[n] <= scale_level(COUNT_W'(n + 1), i_cfg.add_level);
+      end
+      verdict_r <= current_valid_r && !fast_go;
+      above_r   <= $signed({current_r[RAIL_CUR_W-1], current_r}) > $signed({1'b0, add_limit_r});
+      below_r   <= $signed({current_r[RAIL_CUR_W-1], current_r}) < $signed({1'b0, shed_limit_r});
+      for (int n = 0; n < SIZE_STEPS; n++) begin
+        over_r[n] <= $signed({current_r[RAIL_CUR_W-1], current_r}) >
+            $signed({1'b0, size_limit_r[n]});
+      end
     end
   end
+
+  // Count the load calls for, one more than the multiples of ADD_LEVEL it exceeds. A build with
+  // fewer phases needs fewer compares, because the count is capped by the candidates anyway.
+  logic [RANK_W-1:0] size_count;
+  logic [RANK_W-1:0] size_goal;
+
+  assign size_count = count_ones(NUM_PHASES'(over_r)) + 1'b1;
+  assign size_goal  = (size_count < RANK_W'(max_count)) ? size_count : RANK_W'(max_count);
 
   // Phase groups
   logic [NUM_PHASES-1:0] healthy;
@@ -146,6 +185,8 @@ module nvr_phase_rail
   logic [NUM_PHASES-1:0] candidate;
   logic [NUM_PHASES-1:0] shed_candidate;
   logic [NUM_PHASES-1:0] shed_target;
+  logic [NUM_PHASES-1:0] healthy_waking;
+  logic [NUM_PHASES-1:0] healthy_active;
   logic [    RANK_W-1:0] healthy_count;
   logic [    RANK_W-1:0] keep_count;
 
@@ -154,11 +195,13 @@ module nvr_phase_rail
   assign unused = healthy & ~(i_waking | i_active | i_shedding);
   assign reclaim = healthy & i_shedding;
   assign candidate = unused | reclaim;
-  assign shed_candidate = healthy & i_active;
+  assign healthy_waking = healthy & i_waking;
+  assign healthy_active = healthy & i_active;
+  assign shed_candidate = (healthy_waking != '0) ? healthy_waking : healthy_active;
   assign healthy_count = count_ones(healthy);
   assign keep_count = count_ones(keep);
 
-  // Highest-indexed active phase
+  // Highest-indexed waking phase, which has never driven, or else the highest active one
   always_comb begin
     shed_target = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -170,24 +213,23 @@ module nvr_phase_rail
   end
 
   // A candidate's fill rank is the count of present phases and of candidates ahead of it,
-  // compared directly with the minimum so that no subtract or second count sits between the
-  // isolation and the new state. Shedding phases are taken back only when no unused phase is
-  // left, which keeps every rank a count of two masks. A restore that needs both kinds takes the
-  // unused phases first and the shedding ones in the next cycle.
-  logic [NUM_PHASES-1:0]             fill_pool;
+  // compared directly with the goal so that no subtract or second count sits between the
+  // isolation and the new state. Unused phases rank ahead of every shedding one, so the rank of
+  // a shedding phase counts the unused ones with the present ones, and every rank stays a
+  // count of two masks.
   logic [NUM_PHASES-1:0][RANK_W-1:0] healthy_rank;
   logic [NUM_PHASES-1:0][RANK_W-1:0] fill_rank;
-  logic [NUM_PHASES-1:0]             first_candidate;
-
-  assign fill_pool = (unused != '0) ? unused : reclaim;
 
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       logic [NUM_PHASES-1:0] below;
       below = (NUM_PHASES'(1) << p) - NUM_PHASES'(1);
       healthy_rank[p] = count_ones(healthy & below);
-      fill_rank[p] = count_wide(WIDE'({fill_pool & below, keep}));
-      first_candidate[p] = fill_pool[p] && ((fill_pool & below) == '0);
+      if (unused[p]) begin
+        fill_rank[p] = count_wide(WIDE'({unused & below, keep}));
+      end else begin
+        fill_rank[p] = count_wide(WIDE'({reclaim & below, keep | unused}));
+      end
     end
   end
 
@@ -202,25 +244,62 @@ module nvr_phase_rail
   logic                  shed_want;
   logic                  limit_shed;
 
-  assign add_hits_step = !above_r ? '0 : (&add_hits_r) ? add_hits_r : add_hits_r + 1'b1;
+  assign add_hits_step  = !above_r ? '0 : (&add_hits_r) ? add_hits_r : add_hits_r + 1'b1;
   assign shed_hits_step = !below_r ? '0 : (&shed_hits_r) ? shed_hits_r : shed_hits_r + 1'b1;
+
+  // Shed hold-off, in boundaries still to pass
+  logic [FAST_HOLD_W-1:0] holdoff_r;
+  logic [FAST_HOLD_W-1:0] holdoff_nxt;
+  logic                   holding;
+
+  assign holding = holdoff_r != '0;
+
+  always_comb begin
+    holdoff_nxt = holdoff_r;
+    if (!auto_run) begin
+      holdoff_nxt = '0;
+    end else if (fast_go) begin
+      holdoff_nxt = (i_cfg.fast_hold == '0) ? FAST_HOLD_W'(1) : i_cfg.fast_hold;
+    end else if (verdict_r && holding) begin
+      holdoff_nxt = holdoff_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      holdoff_r <= '0;
+    end else begin
+      holdoff_r <= holdoff_nxt;
+    end
+  end
 
   assign add_want = auto_run && verdict_r && above_r && (add_hits_step >= debounce_count) &&
                     (keep_count < RANK_W'(max_count));
   assign shed_want = auto_run && verdict_r && below_r && (shed_hits_step >= debounce_count) &&
-                     (keep_count > RANK_W'(min_count)) && !add_want;
+                     (keep_count > RANK_W'(min_count)) && !add_want && !holding && !fast_go;
   assign limit_shed = run_normal && verdict_r && (keep_count > RANK_W'(max_count));
 
-  // Merge
-  logic restore;
-  logic adding;
-  logic do_shed;
-  logic moved;
+  // Merge, every add fills up to one goal
+  logic [RANK_W-1:0] goal;
+  logic              restore;
+  logic              filling;
+  logic              do_shed;
+  logic              moved;
 
-  assign restore = regulate && (keep_count < RANK_W'(min_count)) && (candidate != '0);
-  assign adding  = add_want && !restore && (candidate != '0);
+  always_comb begin
+    if (fast_go) begin
+      goal = RANK_W'(max_count);
+    end else if (add_want && (size_goal > RANK_W'(min_count))) begin
+      goal = size_goal;
+    end else begin
+      goal = RANK_W'(min_count);
+    end
+  end
+
+  assign restore = regulate && (keep_count < RANK_W'(min_count));
+  assign filling = (restore || add_want || fast_go) && (keep_count < goal) && (candidate != '0);
   assign do_shed = regulate && (shed_want || limit_shed) && (shed_target != '0);
-  assign moved   = restore || adding || do_shed;
+  assign moved   = filling || do_shed || fast_go;
 
   always_comb begin
     add_hits_nxt  = add_hits_r;
@@ -230,7 +309,7 @@ module nvr_phase_rail
       shed_hits_nxt = '0;
     end else if (verdict_r) begin
       add_hits_nxt  = add_hits_step;
-      shed_hits_nxt = shed_hits_step;
+      shed_hits_nxt = holding ? '0 : shed_hits_step;
     end
   end
 
@@ -249,8 +328,7 @@ module nvr_phase_rail
     for (int p = 0; p < NUM_PHASES; p++) begin
       logic chosen;
       logic still_running;
-      chosen = fill_pool[p] && ((restore && (fill_rank[p] < RANK_W'(min_count))) ||
-                                (adding && first_candidate[p]));
+      chosen = filling && candidate[p] && (fill_rank[p] < goal);
       still_running = reclaim[p] && i_phase_running[p] && !i_shed_done[p];
       o_activate[p] = (entry && healthy[p] && (healthy_rank[p] < RANK_W'(max_count))) ||
                       (chosen && still_running);
@@ -261,21 +339,19 @@ module nvr_phase_rail
 
   assign o_clear = rail_drop || entry;
 
-  // Count after the update, a restore fills up to the minimum or to every phase of the pool
+  // Count after the update, an add fills up to its goal or to every candidate
   logic [RANK_W-1:0] count_nxt;
   logic [RANK_W-1:0] fill_count;
 
-  assign fill_count = count_wide(WIDE'({fill_pool, keep}));
+  assign fill_count = count_ones(keep | candidate);
 
   always_comb begin
     if (rail_drop) begin
       count_nxt = '0;
     end else if (entry) begin
       count_nxt = (healthy_count < RANK_W'(max_count)) ? healthy_count : RANK_W'(max_count);
-    end else if (restore) begin
-      count_nxt = (fill_count < RANK_W'(min_count)) ? fill_count : RANK_W'(min_count);
-    end else if (adding) begin
-      count_nxt = keep_count + 1'b1;
+    end else if (filling) begin
+      count_nxt = (fill_count < goal) ? fill_count : goal;
     end else if (do_shed) begin
       count_nxt = keep_count - 1'b1;
     end else begin
@@ -307,7 +383,7 @@ module nvr_phase_rail
 
   // Shed and add never meet
   shed_or_add :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(do_shed && (restore || adding)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(do_shed && filling));
 
   // A shed leaves at least the minimum
   shed_keeps_minimum :
@@ -317,7 +393,30 @@ module nvr_phase_rail
   // Adds never pass the maximum
   add_within_maximum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (restore || adding) |-> (count_nxt <= RANK_W'(max_count)));
+    filling |-> (count_nxt <= RANK_W'(max_count)));
+
+  // A shed never takes the last active phase
+  shed_keeps_driver :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_shed & i_active) != '0) |-> (count_ones(
+      healthy_active
+  ) > RANK_W'(1)));
+
+  // The hold-off blocks load sheds
+  holdoff_blocks_shed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (holding || fast_go) |-> !shed_want);
+
+  // A sized add reaches the count the load calls for, or every candidate
+  sized_add_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (filling && add_want && !fast_go && (size_goal > RANK_W'(min_count))) |->
+      (count_nxt == ((fill_count < size_goal) ? fill_count : size_goal)));
+
+  // A fast add fills to the maximum, or takes every candidate
+  fast_add_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (filling && fast_go) |->
+      (count_nxt == ((fill_count < RANK_W'(max_count)) ? fill_count : RANK_W'(max_count))));
 `endif
 
 endmodule

@@ -73,6 +73,8 @@ package nvr_pkg;
   localparam int LEVEL_W = 16;
   localparam int DEBOUNCE_W = 8;
   localparam int WAKE_W = 8;
+  localparam int FAST_LEVEL_W = 12;
+  localparam int FAST_HOLD_W = 8;
   localparam int RECIP_W = 17;
   localparam int RECIP_FRAC = 16;
 
@@ -122,6 +124,8 @@ package nvr_pkg;
     logic auto_phase;
     logic [LEVEL_W-1:0] add_level;
     logic [LEVEL_W-1:0] shed_level;
+    logic [FAST_LEVEL_W-1:0] fast_level;
+    logic [FAST_HOLD_W-1:0] fast_hold;
     logic [SHARE_GAIN_W-1:0] share_kp;
     logic [SHARE_GAIN_W-1:0] share_ki;
     logic [TRIM_W-1:0] share_bound;
@@ -144,9 +148,9 @@ package nvr_pkg;
 
   // Per-phase settings, not shadowed
   typedef struct packed {
-    logic [ICODE_W-1:0] ioffset;
-    logic [IGAIN_W-1:0] igain;
-    logic [ICODE_W-1:0] oc_limit;
+    logic [ICODE_W-1:0]  ioffset;
+    logic [IGAIN_W-1:0]  igain;
+    logic [ICODE_W-1:0]  oc_limit;
     logic [WEIGHT_W-1:0] weight;
   } phase_cfg_t;
 
@@ -256,6 +260,7 @@ package nvr_pkg;
   localparam logic [7:0] RREG_OVERRUN = 8'h5C;
   localparam logic [7:0] RREG_FAULT_STATUS = 8'h60;
   localparam logic [7:0] RREG_WINDOW = 8'h64;
+  localparam logic [7:0] RREG_FAST_ADD = 8'h68;
 
   // Coefficients at COEF_BASE + rail * COEF_RAIL_STRIDE + bank * COEF_BANK_STRIDE + index * 4
   localparam logic [11:0] COEF_BASE = 12'h400;
@@ -289,6 +294,7 @@ package nvr_pkg;
   localparam int STATUS_ACTIVE_COUNT_LSB = 16;
   localparam int STATUS_ASSIGNED_COUNT_LSB = 20;
   localparam int STATUS_HEALTHY_COUNT_LSB = 24;
+  localparam int STATUS_DRIVE_COUNT_LSB = 28;
 
   // IRQ_STATUS and IRQ_MASK bits
   localparam int IRQ_RAIL_FAULT_LSB = 0;
@@ -350,6 +356,7 @@ package nvr_pkg;
   localparam int STATUS_ACTIVE_COUNT_W = 4;
   localparam int STATUS_ASSIGNED_COUNT_W = 4;
   localparam int STATUS_HEALTHY_COUNT_W = 4;
+  localparam int STATUS_DRIVE_COUNT_W = 4;
 
   // Per-rail register fields
   localparam int PERIOD_VALUE_LSB = 0;
@@ -433,6 +440,10 @@ package nvr_pkg;
   localparam int WINDOW_OV_W = 12;
   localparam int WINDOW_UV_LSB = 16;
   localparam int WINDOW_UV_W = 12;
+  localparam int FAST_ADD_LEVEL_LSB = 0;
+  localparam int FAST_ADD_LEVEL_W = 12;
+  localparam int FAST_ADD_HOLD_LSB = 16;
+  localparam int FAST_ADD_HOLD_W = 8;
 
   // Coefficient word
   localparam int COEF_VALUE_LSB = 0;

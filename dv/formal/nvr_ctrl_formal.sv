@@ -31,6 +31,7 @@ module nvr_ctrl_formal
     input logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] i_active_count,
     input logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] i_assigned_count,
     input logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] i_healthy_count,
+    input logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] i_drive_count,
     input logic         [NUM_PHASES-1:0]                 i_isolated,
     input logic         [NUM_PHASES-1:0][           3:0] i_iso_cause,
     input logic         [NUM_PHASES-1:0][OC_COUNT_W-1:0] i_oc_count,
@@ -63,6 +64,7 @@ module nvr_ctrl_formal
   rail_state_e  [ NUM_RAILS-1:0]              rail_state;
   logic         [ NUM_RAILS-1:0][VCODE_W-1:0] target;
   logic         [ NUM_RAILS-1:0]              slew_done;
+  logic         [ NUM_RAILS-1:0]              soft_rising;
   logic         [NUM_PHASES-1:0]              iso_clear;
   logic         [ NUM_RAILS-1:0]              fault_clear;
   logic                                       log_pop;
@@ -96,6 +98,7 @@ module nvr_ctrl_formal
       .o_rail_state        (rail_state),
       .o_target            (target),
       .o_slew_done         (slew_done),
+      .o_soft_rising       (soft_rising),
       .o_iso_clear         (iso_clear),
       .o_fault_clear       (fault_clear),
       .o_log_pop           (log_pop),
@@ -117,6 +120,7 @@ module nvr_ctrl_formal
       .i_active_count      (i_active_count),
       .i_assigned_count    (i_assigned_count),
       .i_healthy_count     (i_healthy_count),
+      .i_drive_count       (i_drive_count),
       .i_isolated          (i_isolated),
       .i_iso_cause         (i_iso_cause),
       .i_oc_count          (i_oc_count),
@@ -195,20 +199,39 @@ module nvr_ctrl_formal
   logic [TARGET_W-1:0] rate;
   logic [TARGET_W-1:0] slew_ref_q;
   logic [TARGET_W-1:0] slew_ref;
+  logic [TARGET_W-1:0] slew_base;
+
+  // Soft start waits at zero until the compensator takes its first sample, which is loaded
+  logic                soft_q = 1'b0;
+  logic                wait_q = 1'b0;
+  logic                in_soft_start;
+  logic                taken;
+  logic                wait_ref;
+
+  assign in_soft_start = rail_state[0] == RAIL_SOFT_START;
+  assign taken = in_soft_start && i_vsample_valid[0] && (i_prot_state[0] == PROT_NORMAL);
+  assign wait_ref = in_soft_start && (!soft_q || wait_q);
+  assign slew_base = (wait_ref && taken) ? {i_vsample[0], FRAC_W'(0)} : slew;
+
+  always_ff @(posedge i_clk) begin
+    soft_q <= in_soft_start;
+    wait_q <= wait_ref && !taken;
+  end
 
   assign slew = dut.g_rail[0].u_rail.slew_r;
   assign goal = {rail_cfg[0].vtarget, FRAC_W'(0)};
   assign rate = TARGET_W'(rail_cfg[0].slew_rate);
 
   always_comb begin
-    if (!dut.g_rail[0].u_rail.running || !dut.g_rail[0].u_rail.running_nxt) begin
+    if (!dut.g_rail[0].u_rail.running || !dut.g_rail[0].u_rail.running_nxt
+        || (wait_ref && !taken)) begin
       slew_ref = '0;
-    end else if ((rate == '0) || (slew == goal)) begin
+    end else if ((rate == '0) || (slew_base == goal)) begin
       slew_ref = goal;
-    end else if (slew < goal) begin
-      slew_ref = (goal - slew <= rate) ? goal : slew + rate;
+    end else if (slew_base < goal) begin
+      slew_ref = (goal - slew_base <= rate) ? goal : slew_base + rate;
     end else begin
-      slew_ref = (slew - goal <= rate) ? goal : slew - rate;
+      slew_ref = (slew_base - goal <= rate) ? goal : slew_base - rate;
     end
   end
 
@@ -218,6 +241,15 @@ module nvr_ctrl_formal
 
   p_slew_step :
   assert property (@(posedge i_clk) !live_r || (slew == slew_ref_q));
+
+  // The wait of the reference is the wait of the rail, which also closes the induction
+  p_wait_matches :
+  assert property (@(posedge i_clk) !live_r || (wait_ref == dut.g_rail[0].u_rail.waiting_r));
+
+  // The first sample of a soft start sees the target loaded from itself, so its error is -D
+  p_first_sample_target :
+  assert property (@(posedge i_clk)
+      !live_r || !(wait_ref && taken) || (target[0] == i_vsample[0]));
 
   p_slew_done_exact :
   assert property (@(posedge i_clk) !live_r || (slew_done[0] == (slew == goal)));
@@ -236,7 +268,16 @@ module nvr_ctrl_formal
       && slew_done[0] && (slew[FRAC_W-1:0] == '0) && (rail_cfg[0].vtarget != active_q.vtarget)
       && (slew != {active_q.vtarget, FRAC_W'(0)}));
 
+  c_soft_start_load :
+  cover property (@(posedge i_clk) live_r && wait_ref && taken && (i_vsample[0] != '0));
+
   c_refused_while_pending :
   cover property (@(posedge i_clk) live_r && pending_q && pready && pslverr);
+
+  // A one-rail build keeps every phase on rail 0
+  if (NUM_RAILS == 1) begin : g_one_rail
+    p_map_one_rail :
+    assert property (@(posedge i_clk) !live_r || (phase_rail == '0));
+  end
 
 endmodule

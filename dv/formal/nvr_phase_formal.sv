@@ -16,6 +16,8 @@ module nvr_phase_formal
     input prot_state_e [ NUM_RAILS-1:0]                 i_prot_state,
     input logic        [ NUM_RAILS-1:0]                 i_rail_current_valid,
     input logic signed [ NUM_RAILS-1:0][RAIL_CUR_W-1:0] i_rail_current,
+    input logic        [ NUM_RAILS-1:0]                 i_error_valid,
+    input logic signed [ NUM_RAILS-1:0][     ERR_W-1:0] i_error,
     input logic        [NUM_PHASES-1:0]                 i_isolated,
     input logic        [NUM_PHASES-1:0]                 i_phase_running,
     input logic        [NUM_PHASES-1:0]                 i_shed_done
@@ -26,6 +28,7 @@ module nvr_phase_formal
   logic         [ NUM_RAILS-1:0][ COUNT_W-1:0] active_count;
   logic         [ NUM_RAILS-1:0][ COUNT_W-1:0] assigned_count;
   logic         [ NUM_RAILS-1:0][ COUNT_W-1:0] healthy_count;
+  logic         [ NUM_RAILS-1:0][ COUNT_W-1:0] drive_count;
   logic         [ NUM_RAILS-1:0][PERIOD_W-1:0] sample_step;
   logic         [ NUM_RAILS-1:0]               no_phase;
 
@@ -44,6 +47,8 @@ module nvr_phase_formal
       .i_prot_state        (i_prot_state),
       .i_rail_current_valid(i_rail_current_valid),
       .i_rail_current      (i_rail_current),
+      .i_error_valid       (i_error_valid),
+      .i_error             (i_error),
       .i_isolated          (i_isolated),
       .i_phase_running     (i_phase_running),
       .i_shed_done         (i_shed_done),
@@ -52,6 +57,7 @@ module nvr_phase_formal
       .o_active_count      (active_count),
       .o_assigned_count    (assigned_count),
       .o_healthy_count     (healthy_count),
+      .o_drive_count       (drive_count),
       .o_sample_step       (sample_step),
       .o_no_phase          (no_phase)
   );

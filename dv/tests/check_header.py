@@ -200,6 +200,16 @@ def main():
         if re.match(r"(REG|RREG|PREG|RST)_", name):
             report(f"NVR_{name}" in objects, f"NVR_{name}: missing from the header")
 
+    # Every register field of the package has its shift and mask
+    for name in pkg:
+        field = re.match(r"(\w+)_(LSB|BIT)$", name)
+        if not field:
+            continue
+        base = field.group(1)
+        needs_mask = field.group(2) == "BIT" or f"{base}_W" in pkg
+        for suffix in ("_SHIFT", "_MASK") if needs_mask else ("_SHIFT",):
+            report(f"NVR_{base}{suffix}" in objects, f"NVR_{base}{suffix}: missing from the header")
+
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
