@@ -13,6 +13,8 @@ rtl/nvr_sense_capture.sv
 rtl/nvr_sense_rail_sum.sv
 rtl/nvr_sense_current.sv
 rtl/nvr_sense.sv
+rtl/nvr_comp_gain_table.sv
+rtl/nvr_comp_gain.sv
 rtl/nvr_comp_mac.sv
 rtl/nvr_comp_droop.sv
 rtl/nvr_comp_ontime.sv

@@ -14,17 +14,25 @@ package nvr_comp_pkg;
     OP_A1 = 3'd6
   } mac_op_e;
 
-  // Schedule, in cycles counted from the b0 issue
+  // Error normalization gain, unsigned Q4.12
+  localparam int GAIN_W = 16;
+  localparam int GAIN_FRAC = 12;
+  localparam int GAIN_ONE = 1 << GAIN_FRAC;
+
+  // Schedule in update steps. Step 0 is the first own slot at or after the start, and the two
+  // normalization stages put the b0 issue at step 2.
   localparam int STEP_W = 4;
   localparam int MAC_LATENCY = 5;
-  localparam int LAST_ISSUE_STEP = 12;
-  localparam int DUTY_STEP = 11;
-  localparam int PARTIAL_STEP = 19;
+  localparam int GAIN_STAGES = 2;
+  localparam int FIRST_ISSUE_STEP = GAIN_STAGES;
+  localparam int LAST_ISSUE_STEP = FIRST_ISSUE_STEP + 12;
+  localparam int DUTY_STEP = FIRST_ISSUE_STEP + 11;
+  localparam int PARTIAL_STEP = FIRST_ISSUE_STEP + 19;
 
   // Bounds counted from the update start and from the sample hand-over
   localparam int START_DUTY_BOUND = DUTY_STEP + 1;
   localparam int START_PARTIAL_BOUND = PARTIAL_STEP + 1;
-  localparam int SAMPLE_DUTY_BOUND = 26;
+  localparam int SAMPLE_DUTY_BOUND = 30;
 
   // Boost beyond this magnitude always ends at a duty limit
   localparam int BOOST_W = DUTY_W + 2;
@@ -33,6 +41,7 @@ package nvr_comp_pkg;
   // A sample with the settings that its duty is computed with
   typedef struct packed {
     logic signed [ERR_W-1:0]  error;
+    logic [GAIN_W-1:0]        gain;
     logic [DUTY_W-1:0]        duty_min;
     logic [DUTY_W-1:0]        duty_max;
     logic                     boost_enable;

@@ -1,10 +1,11 @@
 // One rail of the compensator: sample hold, product sequence, accumulation, clamps and on-time
 //
 // An accepted sample starts an update as soon as the rail is free and otherwise waits in a
-// one-deep hold. The update issues b0 e[n] in the first own MAC slot and then the six terms of the
-// next partial sum, one per own slot. Products come back tagged and are added in issue order, b0
-// e[n] into the output and the rest into the next partial. The output goes through the history
-// clamp, boost and duty clamp and reaches the trace together with its on-time.
+// one-deep hold. The update scales the error by the gain of its driving count in two stages,
+// issues b0 e'[n] in the next own MAC slot and then the six terms of the next partial sum, one per
+// own slot. Products come back tagged and are added in issue order, b0 e'[n] into the output and
+// the rest into the next partial. The output goes through the history clamp, boost and duty clamp
+// and reaches the trace together with its on-time.
 module nvr_comp_rail
   import nvr_pkg::*;
   import nvr_comp_pkg::*;
@@ -22,6 +23,7 @@ module nvr_comp_rail
     input  logic        [   VCODE_W-1:0] i_target,
     input  logic                         i_vsample_valid,
     input  logic        [   VCODE_W-1:0] i_vsample,
+    input  logic        [   COUNT_W-1:0] i_drive_count,
     input  logic                         i_rail_current_valid,
     input  logic signed [RAIL_CUR_W-1:0] i_rail_current,
     output logic                         o_issue_valid,
@@ -32,6 +34,8 @@ module nvr_comp_rail
     input  logic                         i_product_valid,
     input  mac_op_e                      i_product_op,
     input  logic signed [     ACC_W-1:0] i_product,
+    output logic                         o_error_valid,
+    output logic signed [     ERR_W-1:0] o_error,
     output logic                         o_duty_valid,
     output logic        [    DUTY_W-1:0] o_duty,
     output logic        [  ONTIME_W-1:0] o_ontime,
@@ -69,16 +73,23 @@ module nvr_comp_rail
       .o_droop        (droop)
   );
 
-  // Error, latched with the settings it will be computed with
+  // Error, latched with the gain and the settings it will be computed with
   logic signed  [ERR_CALC_W-1:0] error_calc;
   logic                          error_fits;
+  logic         [    GAIN_W-1:0] gain;
   comp_sample_t                  sample;
+
+  nvr_comp_gain_table u_gain_table (
+      .i_count(i_drive_count),
+      .o_gain (gain)
+  );
 
   assign error_calc = ERR_CALC_W'(i_target) - ERR_CALC_W'(droop) - ERR_CALC_W'(i_vsample);
 
   assign error_fits = (&error_calc[ERR_CALC_W-1:ERR_W-1]) || !(|error_calc[ERR_CALC_W-1:ERR_W-1]);
 
   always_comb begin
+    sample.gain            = gain;
     sample.duty_min        = i_rail_cfg.duty_min;
     sample.duty_max        = i_rail_cfg.duty_max;
     sample.boost_enable    = i_rail_cfg.boost_enable;
@@ -90,6 +101,25 @@ module nvr_comp_rail
       sample.error = error_calc[ERR_W-1:0];
     end
   end
+
+  // Raw error of every accepted sample
+  logic                    error_valid_r;
+  logic signed [ERR_W-1:0] error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_valid_r <= 1'b0;
+      error_r       <= '0;
+    end else begin
+      error_valid_r <= i_vsample_valid && accept;
+      if (i_vsample_valid && accept) begin
+        error_r <= sample.error;
+      end
+    end
+  end
+
+  assign o_error_valid = error_valid_r;
+  assign o_error       = error_r;
 
   // Hold and update start
   logic                      sample_in;
@@ -193,29 +223,44 @@ module nvr_comp_rail
     end
   end
 
-  // Product selection
-  logic                    issue_first;
-  logic                    issue_bank;
-  logic signed [ERR_W-1:0] issue_error;
-  logic signed [ERR_W-1:0] error1_r;
-  logic signed [ERR_W-1:0] error2_r;
-  logic signed [ACC_W-1:0] y1_r;
-  logic signed [ACC_W-1:0] y2_r;
-  logic signed [ACC_W-1:0] y_r;
+  // Error normalization from the start, held until the next start
+  logic                    scaled_valid;
+  logic signed [ERR_W-1:0] scaled_error;
 
-  assign issue_first   = start && i_own_slot;
-  assign o_issue_valid = issue_first || (active_r && !step_r[0]);
-  assign o_issue_op    = issue_first ? OP_B0 : mac_op_e'(step_r[STEP_W-1:1]);
+  nvr_comp_gain u_gain (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(!accept),
+      .i_valid(start),
+      .i_error(start_sample.error),
+      .i_gain (start_sample.gain),
+      .o_valid(scaled_valid),
+      .o_error(scaled_error)
+  );
+
+  // Product selection
+  logic        [STEP_W-2:0] issue_index;
+  logic                     issue_bank;
+  logic signed [ ERR_W-1:0] issue_error;
+  logic signed [ ERR_W-1:0] error1_r;
+  logic signed [ ERR_W-1:0] error2_r;
+  logic signed [ ACC_W-1:0] y1_r;
+  logic signed [ ACC_W-1:0] y2_r;
+  logic signed [ ACC_W-1:0] y_r;
+
+  assign issue_index   = step_r[STEP_W-1:1] - (STEP_W - 1)'(FIRST_ISSUE_STEP / 2);
+  assign o_issue_valid = active_r && (step_r >= STEP_W'(FIRST_ISSUE_STEP)) && !step_r[0];
+  assign o_issue_op    = mac_op_e'(issue_index);
 
   always_comb begin
     issue_error = '0;
     issue_bank  = pend_bank_now;
     case (o_issue_op)
       OP_B0: begin
-        issue_error = issue_first ? start_sample.error : cur_r.error;
-        issue_bank  = issue_first ? pend_bank_now : cur_bank_r;
+        issue_error = scaled_error;
+        issue_bank  = cur_bank_r;
       end
-      OP_B1:   issue_error = cur_r.error;
+      OP_B1:   issue_error = scaled_error;
       OP_B2:   issue_error = error1_r;
       OP_B3:   issue_error = error2_r;
       default: issue_error = '0;
@@ -244,7 +289,7 @@ module nvr_comp_rail
       y1_r     <= '0;
       y2_r     <= '0;
     end else if (shift_history) begin
-      error1_r <= cur_r.error;
+      error1_r <= scaled_error;
       error2_r <= error1_r;
       y1_r     <= y_r;
       y2_r     <= y1_r;
@@ -506,6 +551,26 @@ module nvr_comp_rail
       partial_seen_r <= 1'b1;
     end
   end
+
+  // The normalized error is ready for the b0 issue
+  logic scaled_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      scaled_ready_r <= 1'b0;
+    end else if (start) begin
+      scaled_ready_r <= 1'b0;
+    end else if (scaled_valid) begin
+      scaled_ready_r <= 1'b1;
+    end
+  end
+
+  property p_scaled_ready;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && (o_issue_op == OP_B0) |-> scaled_valid || scaled_ready_r;
+  endproperty
+  a_scaled_ready :
+  assert property (p_scaled_ready);
 
   // Products only in own slots
   property p_own_slot;

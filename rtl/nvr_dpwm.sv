@@ -16,6 +16,7 @@ module nvr_dpwm
     input logic        [ NUM_RAILS-1:0] i_commit,
     input rail_state_e [ NUM_RAILS-1:0] i_rail_state,
     input prot_state_e [ NUM_RAILS-1:0] i_prot_state,
+    input logic        [ NUM_RAILS-1:0] i_soft_rising,
     input logic        [NUM_PHASES-1:0] i_phase_rail,
 
     // Commands
@@ -122,6 +123,7 @@ module nvr_dpwm
         .i_diode_emulation (i_rail_cfg[rail_sel].diode_emulation),
         .i_rail_state      (i_rail_state[rail_sel]),
         .i_prot_state      (i_prot_state[rail_sel]),
+        .i_soft_rising     (i_soft_rising[rail_sel]),
         .i_counting_nxt    (counting_nxt[rail_sel]),
         .i_master_count    (master_count[rail_sel]),
         .i_master_count_nxt(master_count_nxt[rail_sel]),

@@ -2,7 +2,8 @@
 // by at most P/4 until it starts when the master counter equals its offset. Edges come from
 // comparing the dithered width with two counters that step by two per cycle, so the compare
 // register holds the width itself. The output stage keeps dead time and minimum on and off times
-// with its own counters, whatever the modulator asks for.
+// with its own counters, whatever the modulator asks for. A period that starts during a rising
+// soft start never turns the low side on, so a pre-biased output is not pulled down.
 module nvr_dpwm_phase
   import nvr_pkg::*;
 (
@@ -18,6 +19,7 @@ module nvr_dpwm_phase
     input logic                       i_diode_emulation,
     input rail_state_e                i_rail_state,
     input prot_state_e                i_prot_state,
+    input logic                       i_soft_rising,
     input logic                       i_counting_nxt,
     input logic        [PERIOD_W-1:0] i_master_count,
     input logic        [PERIOD_W-1:0] i_master_count_nxt,
@@ -136,6 +138,8 @@ module nvr_dpwm_phase
   logic        [     DEAD_W-1:0] pending_count_nxt;
   logic                          pulsed_r;
   logic                          pulsed_nxt;
+  logic                          soft_period_r;
+  logic                          soft_now;
   logic                          shed_finished_r;
   logic                          shed_finished_nxt;
   logic        [  ELAPSED_W-1:0] elapsed_r;
@@ -177,6 +181,9 @@ module nvr_dpwm_phase
   logic                          shed_done_r;
 
   assign crowbar = (i_prot_state == PROT_CROWBAR) && enable_r && !isolate;
+
+  // Soft start mode, taken with the rail state at the period start
+  assign soft_now = start_now ? i_soft_rising : soft_period_r;
   assign drive = running_r && rail_drives && member && !isolate;
 
   // Period start and end
@@ -392,7 +399,7 @@ module nvr_dpwm_phase
     end
 
     pending_nxt = (arm || pending_r) && !rise_go && drive && !i_oc_cut && !start_now;
-    hold_off = i_diode_emulation && skip_r && !rise_done_r;
+    hold_off = (i_diode_emulation && skip_r && !rise_done_r) || soft_now;
 
     low_nxt = 1'b0;
     if (!enable_nxt) begin
@@ -502,6 +509,7 @@ module nvr_dpwm_phase
       pending_r       <= 1'b0;
       pending_count_r <= '0;
       pulsed_r        <= 1'b0;
+      soft_period_r   <= 1'b0;
       shed_finished_r <= 1'b0;
       elapsed_r       <= '0;
       at_zero_r       <= 1'b0;
@@ -538,6 +546,7 @@ module nvr_dpwm_phase
       pending_r <= pending_nxt;
       pending_count_r <= pending_count_nxt;
       pulsed_r <= pulsed_nxt;
+      soft_period_r <= soft_now;
       shed_finished_r <= shed_finished_nxt;
       elapsed_r <= elapsed_nxt;
       at_zero_r <= at_zero_nxt;
@@ -644,6 +653,11 @@ module nvr_dpwm_phase
     pulse_seen_r && !start_now |-> !(high_nxt && !high_r));
   a_rise_needs_arm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) high_nxt && !high_r |-> rise_done_nxt);
+
+  // No low side in a period that started in a rising soft start, the crowbar excepted
+  a_soft_no_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    soft_now && (i_prot_state != PROT_CROWBAR) |=> !o_pwm_low);
 
   // The crowbar never raises an enable
   a_crowbar_enable :

@@ -22,7 +22,8 @@ module nvr_comp_formal
   input  logic        [NUM_RAILS-1:0]                 i_vsample_valid,
   input  logic        [NUM_RAILS-1:0][VCODE_W-1:0]    i_vsample,
   input  logic        [NUM_RAILS-1:0]                 i_rail_current_valid,
-  input  logic signed [NUM_RAILS-1:0][RAIL_CUR_W-1:0] i_rail_current
+  input  logic signed [NUM_RAILS-1:0][RAIL_CUR_W-1:0] i_rail_current,
+  input  logic        [NUM_RAILS-1:0][nvr_pkg::COUNT_W-1:0] i_drive_count
 );
 
   // Seven products and the duty within this many cycles of the start
@@ -37,6 +38,8 @@ module nvr_comp_formal
   logic [NUM_RAILS-1:0]                 active_bank;
   logic [NUM_RAILS-1:0]                 swap_done;
   logic [NUM_RAILS-1:0][OVERRUN_W-1:0]  overrun_count;
+  logic [NUM_RAILS-1:0]                 error_valid;
+  logic [NUM_RAILS-1:0][ERR_W-1:0]      error;
 
   nvr_comp #(
     .NUM_RAILS(NUM_RAILS)
@@ -54,6 +57,9 @@ module nvr_comp_formal
     .i_vsample           (i_vsample),
     .i_rail_current_valid(i_rail_current_valid),
     .i_rail_current      (i_rail_current),
+    .i_drive_count       (i_drive_count),
+    .o_error_valid       (error_valid),
+    .o_error             (error),
     .o_duty_valid        (duty_valid),
     .o_duty              (duty),
     .o_ontime            (ontime),

@@ -1,12 +1,16 @@
-// Formal harness for nvr_dpwm at one rail and two phases.
-// Every input is free, settings included, and may change in any cycle. The checks count lengths
-// from the outputs themselves and compare them with the settings of the cycle that decided the
-// edge, so they do not lean on the modulator's own counters.
+// Formal harness for nvr_dpwm at one rail.
+// Every input is free and may change in any cycle, but the period and the timing limits are kept
+// small so that the solver meets short periods. The checks count lengths from the outputs
+// themselves and compare them with the settings of the cycle that decided the edge, so they do
+// not lean on the modulator's own counters. CHECK picks one property, so each job stays small.
 module nvr_dpwm_formal
   import nvr_pkg::*;
 #(
-    parameter int NUM_RAILS  = 1,
-    parameter int NUM_PHASES = 2
+    parameter int    NUM_RAILS  = 1,
+    parameter int    NUM_PHASES = 2,
+    parameter string CHECK      = "all",
+    parameter int    PERIOD_MAX = 63,
+    parameter int    TIMING_MAX = 15
 ) (
     input logic                                        i_clk,
     input logic                                        i_rst_n,
@@ -14,6 +18,7 @@ module nvr_dpwm_formal
     input logic         [ NUM_RAILS-1:0]               i_commit,
     input rail_state_e  [ NUM_RAILS-1:0]               i_rail_state,
     input prot_state_e  [ NUM_RAILS-1:0]               i_prot_state,
+    input logic         [ NUM_RAILS-1:0]               i_soft_rising,
     input logic         [NUM_PHASES-1:0]               i_phase_rail,
     input logic         [ NUM_RAILS-1:0][ONTIME_W-1:0] i_ontime,
     input logic signed  [NUM_PHASES-1:0][  TRIM_W-1:0] i_share_trim,
@@ -23,7 +28,7 @@ module nvr_dpwm_formal
     input logic         [NUM_PHASES-1:0]               i_oc_cut
 );
 
-  localparam int LENGTH_W = 10;
+  localparam int LENGTH_W = 6;
   localparam logic [LENGTH_W-1:0] LENGTH_MAX = '1;
 
   // Unit outputs that none of these proofs looks at
@@ -54,6 +59,7 @@ module nvr_dpwm_formal
       .i_commit        (i_commit),
       .i_rail_state    (i_rail_state),
       .i_prot_state    (i_prot_state),
+      .i_soft_rising   (i_soft_rising),
       .i_phase_rail    (i_phase_rail),
       .i_ontime        (i_ontime),
       .i_share_trim    (i_share_trim),
@@ -95,6 +101,14 @@ module nvr_dpwm_formal
     if (first_r) begin
       assume (!i_rst_n);
     end
+  end
+
+  // Small sizes
+  always_comb begin
+    assume (i_rail_cfg[0].period <= PERIOD_W'(PERIOD_MAX));
+    assume (i_rail_cfg[0].min_on <= TIMING_W'(TIMING_MAX));
+    assume (i_rail_cfg[0].min_off <= TIMING_W'(TIMING_MAX));
+    assume (i_rail_cfg[0].dead_time <= DEAD_W'(TIMING_MAX));
   end
 
   // Settings of the deciding cycle
@@ -149,31 +163,47 @@ module nvr_dpwm_formal
     assign low_on = pwm_low[phase] && !low_r;
 
     // Never high and low together
-    a_no_overlap :
-    assert property (@(posedge i_clk) !checking_r || !(pwm_high[phase] && pwm_low[phase]));
+    if (CHECK == "all" || CHECK == "no_overlap") begin : g_no_overlap
+      a_no_overlap :
+      assert property (@(posedge i_clk) !checking_r || !(pwm_high[phase] && pwm_low[phase]));
+    end
 
     // Dead time from low to high and from high to low
-    a_dead_rise :
-    assert property (@(posedge i_clk) !checking_r || !rise || (low_gap_r >= LENGTH_W'(dead_r)));
-    a_dead_fall :
-    assert property (@(posedge i_clk) !checking_r || !low_on || (high_gap_r >= LENGTH_W'(dead_r)));
+    if (CHECK == "all" || CHECK == "dead_rise") begin : g_dead_rise
+      a_dead_rise :
+      assert property (@(posedge i_clk) !checking_r || !rise || (low_gap_r >= LENGTH_W'(dead_r)));
+    end
+    if (CHECK == "all" || CHECK == "dead_fall") begin : g_dead_fall
+      a_dead_fall :
+      assert property (@(posedge i_clk) !checking_r || !low_on ||
+                       (high_gap_r >= LENGTH_W'(dead_r)));
+    end
 
     // Minimum on-time unless forced, minimum off-time always
-    a_min_on :
-    assert property (@(posedge i_clk) !checking_r || forced_r || !fall ||
-                     (high_length_r >= LENGTH_W'(min_on_r)));
-    a_min_off :
-    assert property (@(posedge i_clk) !checking_r || !rise || (high_gap_r >= LENGTH_W'(min_off_r)));
+    if (CHECK == "all" || CHECK == "min_on") begin : g_min_on
+      a_min_on :
+      assert property (@(posedge i_clk) !checking_r || forced_r || !fall ||
+                       (high_length_r >= LENGTH_W'(min_on_r)));
+    end
+    if (CHECK == "all" || CHECK == "min_off") begin : g_min_off
+      a_min_off :
+      assert property (@(posedge i_clk) !checking_r || !rise ||
+                       (high_gap_r >= LENGTH_W'(min_off_r)));
+    end
 
     // An isolated phase is off with its enable low from the next cycle
-    a_isolated_off :
-    assert property (@(posedge i_clk) !checking_r || !isolated_r ||
-                     (!pwm_high[phase] && !pwm_low[phase] && !stage_en[phase]));
+    if (CHECK == "all" || CHECK == "isolated_off") begin : g_isolated_off
+      a_isolated_off :
+      assert property (@(posedge i_clk) !checking_r || !isolated_r ||
+                       (!pwm_high[phase] && !pwm_low[phase] && !stage_en[phase]));
+    end
 
     // Outputs never drive without the enable
-    a_enable :
-    assert property (@(posedge i_clk) !checking_r || stage_en[phase] ||
-                     (!pwm_high[phase] && !pwm_low[phase]));
+    if (CHECK == "all" || CHECK == "enable") begin : g_enable
+      a_enable :
+      assert property (@(posedge i_clk) !checking_r || stage_en[phase] ||
+                       (!pwm_high[phase] && !pwm_low[phase]));
+    end
   end
 
 endmodule

@@ -3,15 +3,39 @@
 set -u
 export PYTHONDONTWRITEBYTECODE=1
 
+# Coverage build in its own object folder, one .coverage.dat per run
+coverage=0
+obj=obj
+cover_flags=""
+args=()
+for arg in "$@"; do
+  if [ "$arg" = --coverage ]; then
+    coverage=1
+    obj=obj_coverage
+    cover_flags="--coverage-line --coverage-user"
+  else
+    args+=("$arg")
+  fi
+done
+set -- "${args[@]}"
+cover_file() {
+  if [ "$coverage" -eq 1 ]; then
+    echo "+verilator+coverage+file+$1.coverage.dat"
+  fi
+}
+
 if [ $# -lt 1 ] || [ $# -gt 2 ]; then
-  echo "usage: $0 <build_dir> [comp|dpwm]"
+  echo "usage: $0 <build_dir> [comp|dpwm] [--coverage]"
   exit 2
 fi
 only=${2:-all}
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 unit=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$unit/../.." && pwd)
-jobs=$(nproc 2>/dev/null || echo 2)
+jobs=2
+
+# Registers without a reset start from random values, from a fixed seed
+random_init="+verilator+rand+reset+2 +verilator+seed+1"
 
 # Shared package first, then any unit packages, then the unit and its submodules by name
 packages="$root/rtl/nvr_pkg.sv $(ls "$root"/rtl/nvr_*_pkg.sv 2>/dev/null | tr '\n' ' ')"
@@ -20,8 +44,8 @@ verilate() {
   local top=$2
   shift 2
   verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-    --assert -O2 -CFLAGS -O2 \
-    -y "$root/rtl" --top-module "$top" --Mdir "$build/$name/obj" \
+    --assert -O2 -CFLAGS -O2 --x-initial unique --x-assign unique $cover_flags \
+    -y "$root/rtl" --top-module "$top" --Mdir "$build/$name/$obj" \
     $packages "$@" > "$build/$name/build.log" 2>&1
 }
 
@@ -52,7 +76,7 @@ elif ! verilate comp nvr_comp_tb "$root/rtl/nvr_comp.sv" "$unit/comp/nvr_comp_tb
   failed=$((failed + 1))
 else
   for run in busy idle; do
-    "$build/comp/obj/Vnvr_comp_tb" +stim="$build/comp/comp_$run.stim" +expect="$build/comp/comp_$run.exp" \
+    "$build/comp/$obj/Vnvr_comp_tb" $random_init $(cover_file "$build/comp/$run") +stim="$build/comp/comp_$run.stim" +expect="$build/comp/comp_$run.exp" \
       +log="$build/comp/rail0_$run.log" > "$build/comp/$run.log" 2>&1
     grep MISMATCH "$build/comp/$run.log" | head -10
     record "$build/comp/$run.log" "comp $run"
@@ -74,7 +98,7 @@ elif ! verilate dpwm nvr_dpwm_tb "$root/rtl/nvr_dpwm.sv" "$unit/dpwm/nvr_dpwm_tb
   echo "dpwm: build failed, see $build/dpwm/build.log"
   failed=$((failed + 1))
 else
-  if "$build/dpwm/obj/Vnvr_dpwm_tb" +log="$build/dpwm/edges.log" > "$build/dpwm/sim.log" 2>&1; then
+  if "$build/dpwm/$obj/Vnvr_dpwm_tb" $random_init $(cover_file "$build/dpwm/run") +log="$build/dpwm/edges.log" > "$build/dpwm/sim.log" 2>&1; then
     python3 "$unit/dpwm/check_dpwm.py" "$build/dpwm/edges.log" > "$build/dpwm/run.log" 2>&1
     grep MISMATCH "$build/dpwm/run.log" | head -20
     record "$build/dpwm/run.log" "dpwm"

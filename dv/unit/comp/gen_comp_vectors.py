@@ -26,6 +26,7 @@ CURRENT = 8
 SAMPLE = 9
 CHECK_ONTIME = 10
 CHECK_SWAP = 11
+DRIVE = 12
 
 RAIL_OFF = 0
 RAIL_SOFT_START = 1
@@ -33,6 +34,27 @@ RAIL_RUN = 2
 RAIL_FAULT = 3
 PROT_NORMAL = 0
 PROT_HICCUP = 2
+
+# Sample hold of the interface specification. Rail r owns the testbench cycles c with
+# (c + SLOT_PHASE) % 2 == r, because the slot bit leaves reset one cycle before cycle 0.
+SLOT_PHASE = 1
+BUSY_OWN = 14
+BUSY_OTHER = 15
+TRACE_OWN = 13
+TRACE_OTHER = 14
+
+
+def own_cycle(rail, cycle):
+    return (cycle + SLOT_PHASE) % 2 == rail
+
+
+def free_after(rail, start):
+    """First cycle in which the rail is free again after an update that starts in this cycle."""
+    return start + 1 + (BUSY_OWN if own_cycle(rail, start) else BUSY_OTHER)
+
+
+def trace_cycle(rail, start):
+    return start + (TRACE_OWN if own_cycle(rail, start) else TRACE_OTHER)
 
 
 class RailPlan:
@@ -46,6 +68,19 @@ class RailPlan:
                     "shift": 0, "droop": 0, "bank": 0}
         self.banks = [list(bank0), list(bank1)]
         self.last_cycle = 0
+        self.drives = []
+
+    def drive_count(self, cycle, count):
+        """Driving phase count Nd from this cycle on."""
+        self.add(cycle, DRIVE, count)
+        self.drives.append((cycle, count))
+
+    def drive_at(self, cycle):
+        count = 12
+        for at, value in sorted(self.drives):
+            if at <= cycle:
+                count = value
+        return count
 
     def add(self, cycle, kind, *values):
         self.events.append((cycle, kind, self.rail) + tuple(values))
@@ -76,20 +111,22 @@ class RailPlan:
 
 
 def expected_outputs(plan):
-    """Replay the rail's events through the model to get duties in order."""
+    """Replay the rail's events through the model to get duties, trace cycles and raw errors."""
     comp = CompensatorRail()
     cfg = {"period": 600, "dmin": 0, "dmax": 0x4000, "boost_en": 0, "thr": 0, "shift": 0,
            "droop": 0, "bank": 0}
     banks = [[0] * 7, [0] * 7]
     state = RAIL_OFF
+    prot = PROT_NORMAL
     droop = 0
     droop_old = 0
     droop_cycle = -100
     target = 0
     next_bank = 0
-    busy_until = -100
+    free_at = -100
     queue = []
     outputs = []
+    errors = []
     overrun = 0
     swaps = []
     last_duty = 0
@@ -97,9 +134,12 @@ def expected_outputs(plan):
     checks = []
 
     def compute(sample):
-        result = comp.step(sample["error"], banks[sample["bank"]], sample["cfg"])
-        outputs.append((sample["cycle"], result.duty, result.ontime))
+        result = comp.step(sample["error"], banks[sample["bank"]], sample["cfg"], count=sample["count"])
+        outputs.append((sample["cycle"], result.duty, result.ontime, trace_cycle(plan.rail, sample["start"])))
         return result.duty
+
+    def accepting():
+        return state in (RAIL_SOFT_START, RAIL_RUN) and prot == PROT_NORMAL
 
     for event in events:
         cycle, kind, _ = event[:3]
@@ -115,21 +155,37 @@ def expected_outputs(plan):
             if bank != cfg["bank"]:
                 swaps.append(cycle)
             if period != cfg["period"]:
+                # The new P multiplies the duty traced last before the commit
+                while queue and (queue[0]["replaced"] or trace_cycle(plan.rail, queue[0]["start"]) <= cycle):
+                    sample = queue.pop(0)
+                    if not sample["replaced"]:
+                        last_duty = compute(sample)
+                if any(trace_cycle(plan.rail, s["start"]) <= cycle + 4 for s in queue if not s["replaced"]) or \
+                        (outputs and outputs[-1][3] > cycle - 3):
+                    raise SystemExit(f"rail {plan.rail} duty trace next to the period commit at {cycle}")
                 checks.append((cycle + 3, CHECK_ONTIME, plan.rail, ontime_of(last_duty, period)))
             cfg = dict(period=period, dmin=dmin, dmax=dmax, boost_en=boost_en, thr=thr, shift=shift,
                        droop=droop_reg, bank=bank)
         elif kind == COEF:
             bank, index, value = values
             banks[bank][index] = value - (1 << 24) if value >> 23 else value
-        elif kind == STATE:
-            if values[0] == RAIL_SOFT_START and state in (RAIL_OFF, RAIL_FAULT):
-                comp.clear()
-                droop = droop_old = 0
-                droop_cycle = -100
-                next_bank = cfg["bank"]
-            if values[0] in (RAIL_OFF, RAIL_FAULT):
-                comp.clear()
-            state = values[0]
+        elif kind in (STATE, PROT):
+            was_accepting = accepting()
+            if kind == STATE:
+                if values[0] == RAIL_SOFT_START and state in (RAIL_OFF, RAIL_FAULT):
+                    comp.clear()
+                    droop = droop_old = 0
+                    droop_cycle = -100
+                    next_bank = cfg["bank"]
+                if values[0] in (RAIL_OFF, RAIL_FAULT):
+                    comp.clear()
+                state = values[0]
+            else:
+                prot = values[0]
+            if was_accepting and not accepting():
+                if any(trace_cycle(plan.rail, s["start"]) >= cycle and not s["replaced"] for s in queue):
+                    raise SystemExit(f"rail {plan.rail} update in flight at the state change at {cycle}")
+                free_at = -100
         elif kind == TARGET:
             target = values[0]
         elif kind == CURRENT:
@@ -138,29 +194,32 @@ def expected_outputs(plan):
             droop = droop_codes(cfg["droop"], value)
             droop_cycle = cycle
         elif kind == SAMPLE:
-            if state not in (RAIL_SOFT_START, RAIL_RUN):
+            if not accepting():
                 continue
             if 0 < cycle - droop_cycle < 4:
                 raise SystemExit(f"rail {plan.rail} sample at {cycle} inside the droop window")
             used_droop = droop if cycle - droop_cycle >= 4 else droop_old
             error = sat(target - used_droop - values[0], 16)
-            if queue and queue[-1]["held"] and not queue[-1]["replaced"] and cycle < queue[-1]["start"]:
+            errors.append((cycle, error))
+            held_sample = queue[-1] if queue and queue[-1]["held"] and not queue[-1]["replaced"] else None
+            if held_sample and cycle < held_sample["start"]:
                 # The held sample is replaced and this one takes its place
-                queue[-1]["replaced"] = True
+                held_sample["replaced"] = True
                 overrun += 1
-                start = queue[-1]["start"]
-                next_bank = queue[-1]["bank"]
+                start = held_sample["start"]
+                next_bank = held_sample["bank"]
                 held = True
-            elif cycle < busy_until:
-                start = busy_until
+            elif cycle < free_at:
+                start = free_at
                 held = True
             else:
                 start = cycle
                 held = False
-            busy_until = start + 18
+            free_at = free_after(plan.rail, start)
             sample = {"cycle": cycle, "start": start, "error": error, "held": held, "replaced": False,
-                      "bank": next_bank, "cfg": CompConfig(cfg["dmin"], cfg["dmax"], cfg["boost_en"],
-                                                           cfg["thr"], cfg["shift"], cfg["period"])}
+                      "bank": next_bank, "count": plan.drive_at(cycle),
+                      "cfg": CompConfig(cfg["dmin"], cfg["dmax"], cfg["boost_en"], cfg["thr"], cfg["shift"],
+                                        cfg["period"])}
             queue.append(sample)
             next_bank = cfg["bank"]
             if any(abs(start - s) <= 4 for s in swaps):
@@ -172,7 +231,7 @@ def expected_outputs(plan):
     for sample in queue:
         if not sample["replaced"]:
             compute(sample)
-    return outputs, overrun, checks
+    return outputs, errors, overrun, checks
 
 
 def main():
@@ -201,7 +260,13 @@ def rail_zero(bank0, bank1, garbage, load_step, windup):
     plan.write_bank(5, 0, bank0)
     plan.write_bank(5, 1, bank1)
     plan.set_cfg(6, droop=2000, dmax=0x4000)
+    plan.drive_count(6, 12)
     plan.set_state(20, RAIL_SOFT_START)
+
+    # The driving count changes every 60 samples, in a hand-over cycle or next to one
+    for index, count in enumerate((6, 3, 8, 1, 4, 12, 2, 9, 0, 5, 11)):
+        handover = 57 + 50 * 60 * (index + 1)
+        plan.drive_count(handover + (0, -1, 1)[index % 3], count)
     drive(plan, load_step, 0, 700, first=57, spacing=50, boundary_offset=23, state_run=200,
           swaps=[(300, 1), (500, 0)], bank_values=(bank0, bank1), garbage=garbage, period_change=(600, 480))
     cycle = plan.last_cycle + 100
@@ -210,6 +275,7 @@ def rail_zero(bank0, bank1, garbage, load_step, windup):
     plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
     plan.sample(cycle + 30, 1500, 1600)
     plan.set_cfg(cycle + 60, dmax=0x1200, droop=0, period=480)
+    plan.drive_count(cycle + 60, 4)
     plan.set_state(cycle + 100, RAIL_SOFT_START)
     drive(plan, windup, 200, 1000, first=cycle + 137, spacing=50, boundary_offset=cycle + 103,
           state_run=None, swaps=[], bank_values=(bank0, bank1), garbage=garbage, period_change=None)
@@ -217,6 +283,14 @@ def rail_zero(bank0, bank1, garbage, load_step, windup):
 
     # Hold and overrun on rail 0
     burst(plan, cycle, 1590, 1600)
+    cycle = plan.last_cycle + 100
+    busy_window(plan, cycle, 1590, 1600)
+    busy_window(plan, plan.last_cycle + 101, 1610, 1600)
+
+    # Normalized error saturates at Nd = 1, and Nd = 0 acts as 1
+    cycle = plan.last_cycle + 100
+    plan.set_cfg(cycle, dmax=0xE000)
+    saturation(plan, cycle + 50)
     return plan
 
 
@@ -225,9 +299,15 @@ def rail_one(bank0, bank1, garbage, release):
     plan.write_bank(8, 0, bank1)
     plan.write_bank(8, 1, bank0)
     plan.set_cfg(9, period=700, droop=0, dmax=0x4000, boost_en=1, thr=40, shift=6)
+    plan.drive_count(9, 3)
     plan.set_state(31, RAIL_SOFT_START)
     for index in range(3):
         burst(plan, 400 + 2000 * index, 3890, 3900)
+    busy_window(plan, 6000, 3890, 3900)
+    busy_window(plan, 6301, 3910, 3900)
+
+    # Boost works on the raw error while the filter sees it scaled
+    plan.drive_count(7000 + 53 * 350 + 20, 7)
     drive(plan, release, 600, 1300, first=7000, spacing=53, boundary_offset=7011, state_run=50,
           swaps=[(200, 1)], bank_values=(bank1, bank0), garbage=garbage, period_change=(400, 1100))
     cycle = plan.last_cycle + 100
@@ -247,6 +327,32 @@ def burst(plan, cycle, value, target):
     plan.sample(cycle + 106, value + 7, target)
     plan.sample(cycle + 200, value, target)
     plan.last_cycle = cycle + 200
+
+
+def busy_window(plan, cycle, value, target):
+    """Samples at the last busy and the first free cycle of the hold rule, from a free rail."""
+    rail = plan.rail
+    first_free = free_after(rail, cycle)
+    plan.sample(cycle, value, target)
+    plan.sample(first_free - 1, value + 2, target)
+    held_start = first_free
+    after_held = free_after(rail, held_start)
+    plan.sample(held_start, value - 4, target)
+    plan.sample(after_held - 1, value + 6, target)
+    plan.sample(free_after(rail, after_held), value - 1, target)
+    plan.last_cycle = free_after(rail, after_held)
+
+
+def saturation(plan, cycle):
+    """Large errors at Nd = 1, 0 and 2, against the 16-bit limit of the normalized error."""
+    for count, value, target in ((1, 0, 3000), (1, 4095, 800), (1, 1000, 3730), (1, 1000, 3731),
+                                 (1, 3731, 1000), (0, 3900, 100), (0, 200, 3500), (2, 100, 4000),
+                                 (2, 4000, 50)):
+        plan.drive_count(cycle - 10, count)
+        plan.sample(cycle, value, target)
+        cycle += 50
+    plan.drive_count(cycle, 12)
+    plan.last_cycle = cycle
 
 
 def drive(plan, case, first_index, last_index, first, spacing, boundary_offset, state_run, swaps,
@@ -322,10 +428,12 @@ def write_run(out, run, plans):
     stimulus = []
     expected = []
     for plan in plans:
-        outputs, overrun, checks = expected_outputs(plan)
+        outputs, errors, overrun, checks = expected_outputs(plan)
         stimulus += plan.events + checks
-        for cycle, duty, ontime in outputs:
-            expected.append(f"{plan.rail} {cycle} {duty} {ontime}")
+        for cycle, duty, ontime, trace in outputs:
+            expected.append(f"{plan.rail} {cycle} {duty} {ontime} {trace}")
+        for cycle, error in errors:
+            expected.append(f"error {plan.rail} {cycle} {error}")
         expected.append(f"overrun {plan.rail} {overrun}")
     stimulus.sort(key=lambda event: (event[0], event[1]))
     end = max(event[0] for event in stimulus) + 200
@@ -336,7 +444,8 @@ def write_run(out, run, plans):
         handle.write(f"{end} 99 0 0 0 0 0 0 0 0 0\n")
     with open(os.path.join(out, f"comp_{run}.exp"), "w") as handle:
         handle.write("\n".join(expected) + "\n")
-    print(f"{run}: {len(stimulus)} events, {sum(1 for e in expected if not e.startswith('overrun'))} duties")
+    duties = sum(1 for e in expected if not e.startswith(("overrun", "error")))
+    print(f"{run}: {len(stimulus)} events, {duties} duties")
 
 
 if __name__ == "__main__":

@@ -19,6 +19,7 @@ module nvr_comp_tb;
   localparam int EV_SAMPLE = 9;
   localparam int EV_CHECK_ONTIME = 10;
   localparam int EV_CHECK_SWAP = 11;
+  localparam int EV_DRIVE = 12;
   localparam int EV_END = 99;
 
   typedef struct {
@@ -32,7 +33,13 @@ module nvr_comp_tb;
     int cycle;
     int duty;
     int ontime;
+    int trace;
   } expect_t;
+
+  typedef struct {
+    int cycle;
+    int error;
+  } error_t;
 
   logic i_clk;
   logic i_rst_n;
@@ -47,6 +54,9 @@ module nvr_comp_tb;
   logic [NUM_RAILS-1:0][VCODE_W-1:0] vsample;
   logic [NUM_RAILS-1:0] rail_current_valid;
   logic signed [NUM_RAILS-1:0][RAIL_CUR_W-1:0] rail_current;
+  logic [NUM_RAILS-1:0][COUNT_W-1:0] drive_count;
+  logic [NUM_RAILS-1:0] error_valid;
+  logic signed [NUM_RAILS-1:0][ERR_W-1:0] error;
   logic [NUM_RAILS-1:0] duty_valid;
   logic [NUM_RAILS-1:0][DUTY_W-1:0] duty;
   logic [NUM_RAILS-1:0][ONTIME_W-1:0] ontime;
@@ -56,32 +66,36 @@ module nvr_comp_tb;
   logic [NUM_RAILS-1:0][OVERRUN_W-1:0] overrun_count;
 
   nvr_comp #(
-    .NUM_RAILS(NUM_RAILS)
+      .NUM_RAILS(NUM_RAILS)
   ) dut (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_rail_cfg          (rail_cfg),
-    .i_coef              (coef),
-    .i_commit            (commit),
-    .i_rail_state        (rail_state),
-    .i_prot_state        (prot_state),
-    .i_target            (target),
-    .i_boundary          (boundary),
-    .i_vsample_valid     (vsample_valid),
-    .i_vsample           (vsample),
-    .i_rail_current_valid(rail_current_valid),
-    .i_rail_current      (rail_current),
-    .o_duty_valid        (duty_valid),
-    .o_duty              (duty),
-    .o_ontime            (ontime),
-    .o_bank_in_use       (bank_in_use),
-    .o_active_bank       (active_bank),
-    .o_swap_done         (swap_done),
-    .o_overrun_count     (overrun_count)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_rail_cfg          (rail_cfg),
+      .i_coef              (coef),
+      .i_commit            (commit),
+      .i_rail_state        (rail_state),
+      .i_prot_state        (prot_state),
+      .i_target            (target),
+      .i_boundary          (boundary),
+      .i_vsample_valid     (vsample_valid),
+      .i_vsample           (vsample),
+      .i_rail_current_valid(rail_current_valid),
+      .i_rail_current      (rail_current),
+      .i_drive_count       (drive_count),
+      .o_error_valid       (error_valid),
+      .o_error             (error),
+      .o_duty_valid        (duty_valid),
+      .o_duty              (duty),
+      .o_ontime            (ontime),
+      .o_bank_in_use       (bank_in_use),
+      .o_active_bank       (active_bank),
+      .o_swap_done         (swap_done),
+      .o_overrun_count     (overrun_count)
   );
 
   event_t events[$];
   expect_t expected[NUM_RAILS][$];
+  error_t expected_error[NUM_RAILS][$];
   int expected_overrun[NUM_RAILS];
   int ontime_due[NUM_RAILS];
   int ontime_value[NUM_RAILS];
@@ -114,28 +128,52 @@ module nvr_comp_tb;
     string line;
     event_t item;
     expect_t entry;
+    error_t error_entry;
     int rail;
     int value;
 
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", stim_path);
-    while (!$feof(fd)) begin
-      count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d\n", item.cycle, item.kind, item.rail,
-                      item.value[0], item.value[1], item.value[2], item.value[3], item.value[4],
-                      item.value[5], item.value[6], item.value[7]);
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d\n",
+          item.cycle,
+          item.kind,
+          item.rail,
+          item.value[0],
+          item.value[1],
+          item.value[2],
+          item.value[3],
+          item.value[4],
+          item.value[5],
+          item.value[6],
+          item.value[7]
+      );
       if (count == 11) events.push_back(item);
     end
     $fclose(fd);
 
     fd = $fopen(expect_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", expect_path);
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if (line.substr(0, 6) == "overrun") begin
         count = $sscanf(line, "overrun %d %d", rail, value);
-        if (count == 2) expected_overrun[rail] = value;
+        if (count != 2) $fatal(1, "unparsed line %s", line);
+        expected_overrun[rail] = value;
+      end else if (line.substr(0, 4) == "error") begin
+        count = $sscanf(line, "error %d %d %d", rail, error_entry.cycle, error_entry.error);
+        if (count != 3) $fatal(1, "unparsed line %s", line);
+        expected_error[rail].push_back(error_entry);
       end else begin
-        count = $sscanf(line, "%d %d %d %d", rail, entry.cycle, entry.duty, entry.ontime);
-        if (count == 4) expected[rail].push_back(entry);
+        count = $sscanf(line, "%d %d %d %d %d", rail, entry.cycle, entry.duty, entry.ontime,
+                        entry.trace);
+        if (count != 5) $fatal(1, "unparsed line %s", line);
+        expected[rail].push_back(entry);
       end
     end
     $fclose(fd);
@@ -161,6 +199,7 @@ module nvr_comp_tb;
       target[r] = '0;
       vsample[r] = '0;
       rail_current[r] = '0;
+      drive_count[r] = COUNT_W'(MAX_PHASES);
       coef[r] = '0;
     end
     commit = '0;
@@ -189,6 +228,7 @@ module nvr_comp_tb;
       EV_STATE: rail_state[r] = rail_state_e'(item.value[0]);
       EV_PROT: prot_state[r] = prot_state_e'(item.value[0]);
       EV_TARGET: target[r] = VCODE_W'(item.value[0]);
+      EV_DRIVE: drive_count[r] = COUNT_W'(item.value[0]);
       EV_BOUNDARY: boundary[r] = 1'b1;
       EV_CURRENT: begin
         rail_current_valid[r] = 1'b1;
@@ -199,18 +239,23 @@ module nvr_comp_tb;
         vsample[r] = VCODE_W'(item.value[0]);
       end
       EV_CHECK_ONTIME: begin
-        check(int'(ontime[r]) == item.value[0],
-              $sformatf("rail %0d on-time after a period commit %0d, expected %0d", r, ontime[r],
-                        item.value[0]));
+        check(
+            int'(ontime[r]) == item.value[0], $sformatf(
+            "rail %0d on-time after a period commit %0d, expected %0d", r, ontime[r], item.value[0]
+            ));
       end
       EV_CHECK_SWAP: begin
-        check(swap_done[r] == item.value[0][0],
-              $sformatf("rail %0d swap done %0b, expected %0b", r, swap_done[r], item.value[0][0]));
-        check(bank_in_use[r][item.value[1]] == item.value[2][0],
-              $sformatf("rail %0d bank %0d in use %0b, expected %0b", r, item.value[1],
-                        bank_in_use[r][item.value[1]], item.value[2][0]));
-        check(active_bank[r] != item.value[1][0],
-              $sformatf("rail %0d active bank %0b after the swap", r, active_bank[r]));
+        check(swap_done[r] == item.value[0][0], $sformatf(
+              "rail %0d swap done %0b, expected %0b", r, swap_done[r], item.value[0][0]));
+        check(bank_in_use[r][item.value[1]] == item.value[2][0], $sformatf(
+              "rail %0d bank %0d in use %0b, expected %0b",
+              r,
+              item.value[1],
+              bank_in_use[r][item.value[1]],
+              item.value[2][0]
+              ));
+        check(active_bank[r] != item.value[1][0], $sformatf(
+              "rail %0d active bank %0b after the swap", r, active_bank[r]));
       end
       default: ;
     endcase
@@ -219,14 +264,41 @@ module nvr_comp_tb;
   // Outputs of the present cycle
   function automatic void observe();
     expect_t entry;
+    error_t error_entry;
     int latency;
     for (int r = 0; r < NUM_RAILS; r++) begin
+      // Raw error in the cycle after the hand-over
+      if (error_valid[r]) begin
+        if (expected_error[r].size() == 0) begin
+          check(1'b0, $sformatf("rail %0d error %0d with none expected", r, error[r]));
+        end else begin
+          error_entry = expected_error[r].pop_front();
+          check(cycle == error_entry.cycle + 1 && int'($signed(error[r])) == error_entry.error,
+                $sformatf(
+                "rail %0d error %0d, expected %0d in cycle %0d for the sample at %0d",
+                r,
+                $signed(
+                    error[r]
+                ),
+                error_entry.error,
+                error_entry.cycle + 1,
+                error_entry.cycle
+                ));
+        end
+      end
+      while (expected_error[r].size() != 0 && cycle > expected_error[r][0].cycle + 1) begin
+        error_entry = expected_error[r].pop_front();
+        check(1'b0, $sformatf("rail %0d no error strobe for the sample at %0d", r, error_entry.cycle
+              ));
+      end
+
       if (ontime_due[r] >= 0) begin
         if (int'(ontime[r]) == ontime_value[r]) begin
           check(1'b1, "");
           ontime_due[r] = -1;
         end else if (cycle >= ontime_due[r]) begin
-          check(1'b0, $sformatf("rail %0d on-time %0d, expected %0d", r, ontime[r], ontime_value[r]));
+          check(1'b0, $sformatf("rail %0d on-time %0d, expected %0d", r, ontime[r], ontime_value[r]
+                ));
           ontime_due[r] = -1;
         end
       end
@@ -235,22 +307,33 @@ module nvr_comp_tb;
         if (expected[r].size() == 0) begin
           check(1'b0, $sformatf("rail %0d duty %0d with none expected", r, duty[r]));
         end else begin
-          entry = expected[r].pop_front();
+          entry   = expected[r].pop_front();
           latency = cycle - entry.cycle + SENSE_CYCLES;
-          check(int'(duty[r]) == entry.duty,
-                $sformatf("rail %0d duty %0d, expected %0d for the sample at %0d", r, duty[r],
-                          entry.duty, entry.cycle));
-          check(latency <= LATENCY_LIMIT && latency > SENSE_CYCLES,
-                $sformatf("rail %0d latency %0d for the sample at %0d", r, latency, entry.cycle));
-          ontime_due[r] = cycle + ONTIME_WINDOW;
+          check(int'(duty[r]) == entry.duty, $sformatf(
+                "rail %0d duty %0d, expected %0d for the sample at %0d",
+                r,
+                duty[r],
+                entry.duty,
+                entry.cycle
+                ));
+          check(latency <= LATENCY_LIMIT && latency > SENSE_CYCLES, $sformatf(
+                "rail %0d latency %0d for the sample at %0d", r, latency, entry.cycle));
+          check(cycle == entry.trace, $sformatf(
+                "rail %0d duty for the sample at %0d in cycle %0d, expected %0d",
+                r,
+                entry.cycle,
+                cycle,
+                entry.trace
+                ));
+          ontime_due[r]   = cycle + ONTIME_WINDOW;
           ontime_value[r] = entry.ontime;
         end
       end
       while (expected[r].size() != 0 &&
              cycle - expected[r][0].cycle + SENSE_CYCLES > LATENCY_LIMIT) begin
         entry = expected[r].pop_front();
-        check(1'b0, $sformatf("rail %0d no duty for the sample at %0d (expected %0d)", r, entry.cycle,
-                              entry.duty));
+        check(1'b0, $sformatf(
+              "rail %0d no duty for the sample at %0d (expected %0d)", r, entry.cycle, entry.duty));
       end
     end
   endfunction
@@ -291,10 +374,12 @@ module nvr_comp_tb;
     end
 
     for (int r = 0; r < NUM_RAILS; r++) begin
-      check(expected[r].size() == 0, $sformatf("rail %0d %0d duties never came", r, expected[r].size()));
-      check(int'(overrun_count[r]) == expected_overrun[r],
-            $sformatf("rail %0d overrun count %0d, expected %0d", r, overrun_count[r],
-                      expected_overrun[r]));
+      check(expected[r].size() == 0, $sformatf(
+            "rail %0d %0d duties never came", r, expected[r].size()));
+      check(expected_error[r].size() == 0, $sformatf(
+            "rail %0d %0d error strobes never came", r, expected_error[r].size()));
+      check(int'(overrun_count[r]) == expected_overrun[r], $sformatf(
+            "rail %0d overrun count %0d, expected %0d", r, overrun_count[r], expected_overrun[r]));
     end
     if (log_fd != 0) $fclose(log_fd);
     $display("%0d passed, %0d failed", passed, failed);

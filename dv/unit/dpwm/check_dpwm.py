@@ -101,6 +101,9 @@ def main():
     rail = Timeline((RAIL_OFF, PROT_NORMAL))
     for cycle, _, state, prot in log["Y"]:
         rail.add(cycle, (state, prot))
+    soft = Timeline(0)
+    for cycle, _, value in log["R"]:
+        soft.add(cycle, value)
     isolation = [Timeline(0) for _ in range(phases)]
     for cycle, phase, value in log["Z"]:
         isolation[phase].add(cycle, value)
@@ -430,6 +433,77 @@ def main():
                 if state == RAIL_OFF:
                     check.ok(outputs[phase].at(cycle + 2)[2] == 0 or states[phase].at(cycle + 2)[0] != PHASE_OFF,
                              f"@{cycle} rail off: phase {phase} enable high")
+
+    # Rising soft start. A period takes its mode from the level in the cycle before its first
+    # count, the cycle that also decides whether it drives. A soft period never drives the low side.
+    # A normal period turns the low side on DEAD after its fall, or holds low (off with DIODE_EMU)
+    # through a skipped period.
+    soft_cases = defaultdict(int)
+    for phase in range(phases):
+        periods = starts[phase]
+        for index in range(len(periods) - 1):
+            start, _ = periods[index]
+            stop, _ = periods[index + 1]
+            if segment(start) != "soft":
+                continue
+            if rail.at(start - 1) not in ((RAIL_SOFT_START, PROT_NORMAL), (RAIL_RUN, PROT_NORMAL)):
+                continue
+            if any(value[1] != PROT_NORMAL or value[0] not in (RAIL_SOFT_START, RAIL_RUN)
+                   for _, value in rail.changes(start, stop)):
+                continue
+            if states[phase].at(start)[0] != PHASE_ACTIVE or states[phase].changes(start, stop):
+                continue
+            label = f"phase {phase} period at {start} (soft)"
+            settings = cfg.at(start)
+            found = edges(phase, start, stop - 1)
+            levels = [outputs[phase].at(start)] + [v for _, v in outputs[phase].changes(start, stop - 1)]
+            if soft.at(start - 1):
+                check.ok(not any(v[1] for v in levels), f"{label}: low side driven in a soft start period")
+                kind = "soft pulsed" if found["high_rise"] else f"soft skipped, diode {settings['diode']}"
+                if soft.at(start) == 0:
+                    kind = "soft, level falls in its first cycle"
+                soft_cases[kind] += 1
+                continue
+            if soft.at(start - 2) == 1:
+                soft_cases["normal, level fell in the cycle before"] += 1
+            if soft.at(start - 1 - stop + start):
+                soft_cases["normal after a soft period"] += 1
+            if soft.at(stop - 1) and not soft.at(stop - 2):
+                soft_cases["normal before a soft period"] += 1
+
+            # Low from the first count once the last fall is DEAD behind and the rise is not near
+            before = edges(phase, start - 2 * (stop - start), start - 1)
+            rise_near = found["high_rise"] and found["high_rise"][0] <= start + settings["dead"] + 1
+            if before["high_fall"] and not outputs[phase].at(start - 1)[0] and not rise_near and \
+                    not settings["diode"] and before["high_fall"][-1] <= start - settings["dead"]:
+                check.ok(outputs[phase].at(start) == (0, 1, 1),
+                         f"{label}: {outputs[phase].at(start)} in the first cycle of a normal period, expected low")
+            if found["high_fall"]:
+                fall = found["high_fall"][0]
+                low_on = [c for c in edges(phase, fall, stop + 80)["low_rise"]]
+                check.ok(bool(low_on) and low_on[0] == fall + settings["dead"],
+                         f"{label}: low side on at {low_on[:1]} after the fall at {fall}, dead time "
+                         f"{settings['dead']}")
+                soft_cases["normal pulsed"] += 1
+            elif not found["high_rise"]:
+                level = outputs[phase].at(start + settings["dead"] + 1)
+                expected_level = (0, 0, 1) if settings["diode"] else (0, 1, 1)
+                check.ok(level == expected_level, f"{label}: skipped normal period at {level}, expected "
+                         f"{expected_level}")
+    # The crowbar in a rising soft start drives low
+    for cycle, _, state, prot in log["Y"]:
+        if prot == PROT_CROWBAR and soft.at(cycle):
+            soft_cases["crowbar"] += 1
+            for phase in range(phases):
+                if outputs[phase].at(cycle - 1)[2]:
+                    settle = cycle + cfg.at(cycle)["dead"] + 2
+                    check.ok(outputs[phase].at(settle) == (0, 1, 1),
+                             f"@{cycle} crowbar in soft start: phase {phase} at {outputs[phase].at(settle)}")
+    print("soft start cases: " + ", ".join(f"{name} {count}" for name, count in sorted(soft_cases.items())))
+    for name in ("soft pulsed", "soft skipped, diode 0", "soft skipped, diode 1", "soft, level falls in its first cycle",
+                 "normal, level fell in the cycle before", "normal pulsed", "normal after a soft period",
+                 "normal before a soft period", "crowbar"):
+        check.ok(soft_cases[name] > 0, f"soft start case '{name}' never seen")
 
     if not log["O"]:
         check.ok(False, "no output activity in the log")

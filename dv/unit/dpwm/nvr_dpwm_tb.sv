@@ -12,6 +12,7 @@ module nvr_dpwm_tb;
   logic [NUM_RAILS-1:0] commit;
   rail_state_e [NUM_RAILS-1:0] rail_state;
   prot_state_e [NUM_RAILS-1:0] prot_state;
+  logic [NUM_RAILS-1:0] soft_rising;
   logic [NUM_PHASES-1:0] phase_rail;
   logic [NUM_RAILS-1:0][ONTIME_W-1:0] ontime;
   logic signed [NUM_PHASES-1:0][TRIM_W-1:0] share_trim;
@@ -35,36 +36,37 @@ module nvr_dpwm_tb;
   logic [NUM_PHASES-1:0] stage_en;
 
   nvr_dpwm #(
-    .NUM_RAILS (NUM_RAILS),
-    .NUM_PHASES(NUM_PHASES)
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_PHASES(NUM_PHASES)
   ) dut (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_rail_cfg     (rail_cfg),
-    .i_commit       (commit),
-    .i_rail_state   (rail_state),
-    .i_prot_state   (prot_state),
-    .i_phase_rail   (phase_rail),
-    .i_ontime       (ontime),
-    .i_share_trim   (share_trim),
-    .i_phase_state  (phase_state),
-    .i_phase_offset (phase_offset),
-    .i_isolated     (isolated),
-    .i_oc_cut       (oc_cut),
-    .o_boundary     (boundary),
-    .o_master_count (master_count),
-    .o_period_settled(period_settled),
-    .o_phase_start  (phase_start),
-    .o_phase_skipped(phase_skipped),
-    .o_phase_rise   (phase_rise),
-    .o_phase_fall   (phase_fall),
-    .o_phase_high   (phase_high),
-    .o_phase_blank  (phase_blank),
-    .o_phase_running(phase_running),
-    .o_shed_done    (shed_done),
-    .o_pwm_high     (pwm_high),
-    .o_pwm_low      (pwm_low),
-    .o_stage_en     (stage_en)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rail_cfg      (rail_cfg),
+      .i_commit        (commit),
+      .i_rail_state    (rail_state),
+      .i_prot_state    (prot_state),
+      .i_soft_rising   (soft_rising),
+      .i_phase_rail    (phase_rail),
+      .i_ontime        (ontime),
+      .i_share_trim    (share_trim),
+      .i_phase_state   (phase_state),
+      .i_phase_offset  (phase_offset),
+      .i_isolated      (isolated),
+      .i_oc_cut        (oc_cut),
+      .o_boundary      (boundary),
+      .o_master_count  (master_count),
+      .o_period_settled(period_settled),
+      .o_phase_start   (phase_start),
+      .o_phase_skipped (phase_skipped),
+      .o_phase_rise    (phase_rise),
+      .o_phase_fall    (phase_fall),
+      .o_phase_high    (phase_high),
+      .o_phase_blank   (phase_blank),
+      .o_phase_running (phase_running),
+      .o_shed_done     (shed_done),
+      .o_pwm_high      (pwm_high),
+      .o_pwm_low       (pwm_low),
+      .o_stage_en      (stage_en)
   );
 
   int cycle;
@@ -86,7 +88,9 @@ module nvr_dpwm_tb;
       if (boundary[0]) $fdisplay(log_fd, "B %0d 0 %0d", cycle, master_count[0]);
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (pwm_high[p] != last_high[p] || pwm_low[p] != last_low[p] || stage_en[p] != last_en[p])
-          $fdisplay(log_fd, "O %0d %0d %0d %0d %0d", cycle, p, pwm_high[p], pwm_low[p], stage_en[p]);
+          $fdisplay(
+              log_fd, "O %0d %0d %0d %0d %0d", cycle, p, pwm_high[p], pwm_low[p], stage_en[p]
+          );
         if (phase_start[p]) $fdisplay(log_fd, "T %0d %0d %0d", cycle, p, phase_skipped[p]);
         if (shed_done[p]) $fdisplay(log_fd, "F %0d %0d", cycle, p);
       end
@@ -124,13 +128,13 @@ module nvr_dpwm_tb;
   endtask
 
   task automatic log_cfg(input bit with_commit);
-    $fdisplay(log_fd, "K %0d 0 %0d %0d %0d %0d %0d %0d %0d", cycle, with_commit, rail_cfg[0].period,
-              rail_cfg[0].min_on, rail_cfg[0].min_off, rail_cfg[0].dead_time, rail_cfg[0].skip_threshold,
-              rail_cfg[0].diode_emulation);
+    $fdisplay(log_fd, "K %0d 0 %0d %0d %0d %0d %0d %0d %0d", cycle, with_commit,
+              rail_cfg[0].period, rail_cfg[0].min_on, rail_cfg[0].min_off, rail_cfg[0].dead_time,
+              rail_cfg[0].skip_threshold, rail_cfg[0].diode_emulation);
   endtask
 
   task automatic set_phase(input int p, input phase_state_e state, input int offset);
-    phase_state[p] = state;
+    phase_state[p]  = state;
     phase_offset[p] = PERIOD_W'(offset);
     $fdisplay(log_fd, "Q %0d %0d %0d %0d", cycle, p, state, offset);
   endtask
@@ -149,6 +153,11 @@ module nvr_dpwm_tb;
     rail_state[0] = state;
     prot_state[0] = prot;
     $fdisplay(log_fd, "Y %0d 0 %0d %0d", cycle, state, prot);
+  endtask
+
+  task automatic set_soft(input bit value);
+    soft_rising[0] = value;
+    $fdisplay(log_fd, "R %0d 0 %0d", cycle, value);
   endtask
 
   task automatic set_isolated(input int p, input bit value);
@@ -220,12 +229,13 @@ module nvr_dpwm_tb;
       ontime[r] = '0;
     end
     commit = '0;
+    soft_rising = '0;
     phase_rail = '0;
     share_trim = '0;
     isolated = '0;
     oc_cut = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
-      phase_state[p] = PHASE_OFF;
+      phase_state[p]  = PHASE_OFF;
       phase_offset[p] = '0;
     end
 
@@ -330,6 +340,61 @@ module nvr_dpwm_tb;
     tick(2000);
     set_rail(RAIL_OFF, PROT_NORMAL);
     for (int p = 0; p < NUM_PHASES; p++) if (p != 2) set_phase(p, PHASE_OFF, 0);
+    tick(1000);
+
+    // Rising soft start: no low side in periods that start with the level high, skipped ones
+    // included, whatever DIODE_EMU says. The level falls once in the cycle before a period of
+    // phase 0 starts and once in its first cycle.
+    mark("soft");
+    set_isolated(2, 1'b0);
+    set_phase(2, PHASE_OFF, 0);
+    set_active(2, 600);
+    set_ontime(60 * 16);
+    set_soft(1'b1);
+    set_rail(RAIL_SOFT_START, PROT_NORMAL);
+    repeat (4) wait_boundary();
+    next_ontime(2 * 16);
+    repeat (3) wait_boundary();
+    commit_timing(12, 24, 7, 4, 1'b1);
+    repeat (3) wait_boundary();
+    next_ontime(60 * 16);
+    repeat (2) wait_boundary();
+    commit_timing(12, 24, 7, 4, 1'b0);
+    repeat (2) wait_boundary();
+    tick(599);
+    set_soft(1'b0);
+    set_rail(RAIL_RUN, PROT_NORMAL);
+    repeat (4) wait_boundary();
+    set_rail(RAIL_OFF, PROT_NORMAL);
+    tick(700);
+    set_soft(1'b1);
+    set_rail(RAIL_SOFT_START, PROT_NORMAL);
+    repeat (3) wait_boundary();
+    tick(600);
+    set_soft(1'b0);
+    repeat (3) wait_boundary();
+
+    // A commit above the target in a soft start that slews down raises the level again
+    tick(599);
+    set_soft(1'b1);
+    repeat (3) wait_boundary();
+    tick(599);
+    set_soft(1'b0);
+    set_rail(RAIL_RUN, PROT_NORMAL);
+    repeat (3) wait_boundary();
+
+    // The crowbar drives low during a rising soft start
+    set_rail(RAIL_OFF, PROT_NORMAL);
+    tick(700);
+    set_soft(1'b1);
+    set_rail(RAIL_SOFT_START, PROT_NORMAL);
+    repeat (3) wait_boundary();
+    tick(320);
+    set_rail(RAIL_FAULT, PROT_CROWBAR);
+    tick(1500);
+    set_soft(1'b0);
+    set_rail(RAIL_OFF, PROT_NORMAL);
+    for (int p = 0; p < NUM_PHASES; p++) set_phase(p, PHASE_OFF, 0);
     tick(1000);
     mark("end");
     tick();
