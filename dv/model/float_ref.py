@@ -12,7 +12,7 @@ from scipy import signal
 sys.dont_write_bytecode = True
 
 from case_file import read_case
-from nvr_model import CompConfig, CompensatorRail, sat
+from nvr_model import GAIN_ONE, GAIN_TABLE, MAX_PHASES, CompConfig, CompensatorRail, sat
 
 TOLERANCE = 2.0**-12
 ERROR_SCALE = 2.0**-14
@@ -20,14 +20,19 @@ COEF_SCALE = 2.0**-20
 Y_SCALE = 2.0**-30
 
 
-def float_step(coefs, errors, outputs, error, cfg):
-    """One sample of lfilter from the fixed-point state, with the same nonlinearities in floating point."""
+def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES):
+    """One sample of lfilter from the fixed-point state, with the same nonlinearities in floating point.
+
+    The new error is scaled by G(N) / 4096 without rounding, the history holds the fixed-point
+    normalized errors, and boost works on the raw error as in the design.
+    """
     b = np.array(coefs[:4], dtype=float) * COEF_SCALE * ERROR_SCALE
     a = np.concatenate(([1.0], -np.array(coefs[4:], dtype=float) * COEF_SCALE))
     x_past = np.array(errors, dtype=float)
     y_past = np.array(outputs, dtype=float) * Y_SCALE
     state = signal.lfiltic(b, a, y_past, x_past)
-    u, _ = signal.lfilter(b, a, [float(error)], zi=state)
+    scaled = float(np.clip(error * GAIN_TABLE[count - 1] / GAIN_ONE, -32768.0, 32767.0))
+    u, _ = signal.lfilter(b, a, [scaled], zi=state)
     u = float(np.clip(u[0], -2.0, 2.0 - Y_SCALE))
     dmin = cfg.dmin / 65536.0
     dmax = cfg.dmax / 65536.0
@@ -38,7 +43,7 @@ def float_step(coefs, errors, outputs, error, cfg):
     return min(max(history + boost, dmin), dmax)
 
 
-def replay(case):
+def replay(case, count=MAX_PHASES):
     """Bit-exact duties and the float reference over one recorded sequence."""
     regs = dict(case.regs)
     pending = {}
@@ -62,8 +67,8 @@ def replay(case):
         coefs = case.coefs[bank]
         bank = regs["BANK"]
 
-        expected = float_step(coefs, comp.errors, comp.outputs, error, cfg)
-        result = comp.step(error, coefs, cfg)
+        expected = float_step(coefs, comp.errors, comp.outputs, error, cfg, count)
+        result = comp.step(error, coefs, cfg, count)
         fixed.append(result.duty / 65536.0)
         reference.append(expected)
     return np.array(fixed), np.array(reference)
@@ -72,6 +77,8 @@ def replay(case):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("cases", nargs="*")
+    parser.add_argument("--counts", type=int, nargs="+", default=[MAX_PHASES, 4],
+                        help="active counts N to normalize with")
     args = parser.parse_args()
     here = os.path.dirname(os.path.abspath(__file__))
     paths = args.cases or sorted(p for p in glob.glob(os.path.join(here, "..", "tests", "cases", "*.txt"))
@@ -82,16 +89,17 @@ def main():
         failed = 1
     for path in paths:
         case = read_case(path)
-        fixed, reference = replay(case)
-        deviation = np.abs(fixed - reference)
-        worst = int(np.argmax(deviation)) if len(deviation) else 0
-        bad = int(np.count_nonzero(deviation > TOLERANCE))
-        passed += len(deviation) - bad
-        failed += bad
-        if not len(deviation):
-            failed += 1
-        print(f"{case.name}: {len(deviation)} duties, largest deviation {deviation.max() * 4096:.4f} "
-              f"x 2^-12 at sample {worst}, {bad} outside")
+        for count in args.counts:
+            fixed, reference = replay(case, count)
+            deviation = np.abs(fixed - reference)
+            worst = int(np.argmax(deviation)) if len(deviation) else 0
+            bad = int(np.count_nonzero(deviation > TOLERANCE))
+            passed += len(deviation) - bad
+            failed += bad
+            if not len(deviation):
+                failed += 1
+            print(f"{case.name} N={count}: {len(deviation)} duties, largest deviation "
+                  f"{deviation.max() * 4096:.4f} x 2^-12 at sample {worst}, {bad} outside")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

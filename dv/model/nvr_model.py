@@ -1,5 +1,6 @@
 """Neckar-VR transaction-level reference model."""
 
+import heapq
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -9,6 +10,7 @@ import numpy as np
 MAX_RAILS = 2
 MAX_PHASES = 12
 VCODE_MAX = 4095
+RAIL_CUR_W = 20
 COEF_W = 24
 NUM_COEFS = 7
 ERR_SHIFT = 16
@@ -18,11 +20,35 @@ SENSE_CYCLES = 4
 PERIOD_MIN = 300
 PERIOD_MAX = 1500
 
-# Compensator timing assumed from the sample hold rule
-BUSY_CYCLES = 18
-BUSY_MIN = 14
-BUSY_MAX = 22
+# Sample hold, with the two extra normalization stages
+BUSY_OWN_SLOT = 14
+BUSY_OTHER_SLOT = 15
+TRACE_OWN_SLOT = 13
+TRACE_OTHER_SLOT = 14
 DROOP_SETTLE = 4
+
+# Normalization gain by active count, round(4096 * 12 / N)
+GAIN_TABLE = (49152, 24576, 16384, 12288, 9830, 8192, 7022, 6144, 5461, 4915, 4468, 4096)
+GAIN_ONE = 4096
+
+# Current path
+ICODE_MAX = 1023
+RAIL_CURRENT_DELAY = 4
+DEAD_ISOLATION_DELAY = 3
+LONE_AVERAGE_DELAY = 21
+
+# The specification does not say when a period average becomes the latest one. The design
+# description puts it 4 to 19 cycles after capture_valid, so an average whose peak was strobed
+# 4 to 21 cycles before a boundary or a read may or may not be in it, and we accept both.
+AVERAGE_EARLIEST = 4
+AVERAGE_LATEST = 21
+
+# Telemetry moves 3 cycles after the rail current, which arrives a few cycles after its boundary
+TELEM_EARLIEST = 3
+TELEM_LATEST = 8
+
+# A phase with no rise for this many periods may have had a skipped period
+SKIP_GAP = 1.3
 
 # Rail and phase states
 RAIL_OFF = 0
@@ -92,6 +118,7 @@ RAIL_REGS = {
     0x5C: ("OVERRUN", "RO", 0, 0),
     0x60: ("FAULT_STATUS", "RO", 0, 0),
     0x64: ("WINDOW", "RO", 0, 0x00000FFF),
+    0x68: ("FAST_ADD", "S", 0x00FF0FFF, 0),
 }
 
 PHASE_REGS = {
@@ -126,6 +153,16 @@ def trim_voltage(raw, voffset, vgain):
 
 def droop_codes(r_ll, rail_current):
     return min((r_ll * max(rail_current, 0)) >> 16, VCODE_MAX)
+
+
+def normalize(error, count):
+    """Error scaled by the active count, e' = sat16((e * G(N) + 2048) >>> 12)."""
+    gain = GAIN_TABLE[min(max(count, 1), MAX_PHASES) - 1]
+    return sat((error * gain + 2048) >> 12, 16)
+
+
+def current_average(valley, peak, zero, gain):
+    return ((valley + peak - 2 * zero) * gain + 4096) >> 13
 
 
 def ontime_of(duty, period):
@@ -168,6 +205,7 @@ class CompConfig:
 @dataclass
 class CompResult:
     error: int
+    normalized: int
     partial: int
     output: int
     history: int
@@ -208,11 +246,12 @@ class CompensatorRail:
             total = sat(total + round20(coef * operand), 32)
         return total
 
-    def step(self, error, coefs, cfg):
-        """Run one sample with the seven coefficients of its output."""
+    def step(self, error, coefs, cfg, count=MAX_PHASES):
+        """Run one sample with the seven coefficients of its output, normalized by the active count."""
         error = sat(error, 16)
+        scaled = normalize(error, count)
         partial = self.partial(coefs)
-        output = sat(partial + round20(coefs[0] * (error << ERR_SHIFT)), 32)
+        output = sat(partial + round20(coefs[0] * (scaled << ERR_SHIFT)), 32)
         history = min(max(output, cfg.dmin << DUTY_SHIFT), cfg.dmax << DUTY_SHIFT)
 
         boost = 0
@@ -221,9 +260,9 @@ class CompensatorRail:
             boost = boost if error > 0 else -boost
         duty = min(max((history >> DUTY_SHIFT) + boost, cfg.dmin), cfg.dmax)
 
-        self.errors = [error] + self.errors[:2]
+        self.errors = [scaled] + self.errors[:2]
         self.outputs = [history] + self.outputs[:2]
-        return CompResult(error, partial, output, history, boost, duty, ontime_of(duty, cfg.period))
+        return CompResult(error, scaled, partial, output, history, boost, duty, ontime_of(duty, cfg.period))
 
 
 def slew_step(target, committed, rate):
@@ -237,6 +276,8 @@ def slew_step(target, committed, rate):
 
 
 # Trace replay
+
+NEVER = 1 << 62
 
 
 @dataclass
@@ -265,17 +306,113 @@ class Sample:
     start: int
     value: int
     target: int
-    droop: int
+    droops: list
+    counts: list
     banks: list
     config: CompConfig
+    traced_at: int = 0
     replaced: bool = False
     optional: bool = False
+    ends_swap: bool = False
+
+
+class Timeline:
+    """A value whose changes are known only to lie within a window of cycles."""
+
+    def __init__(self, value=0):
+        self.base = (value, value)
+        self.changes = []
+
+    def set(self, earliest, latest, low, high=None):
+        high = low if high is None else high
+        self.changes.append((earliest, latest, low, high))
+        if len(self.changes) > 12:
+            self.base = self.changes.pop(0)[2:]
+
+    def clear(self, value=0):
+        self.base = (value, value)
+        self.changes = []
+
+    def at(self, cycle):
+        low, high = self.base
+        for earliest, latest, new_low, new_high in self.changes:
+            if latest <= cycle:
+                low, high = new_low, new_high
+            elif earliest <= cycle:
+                low, high = min(low, new_low), max(high, new_high)
+        return low, high
+
+    def last(self):
+        return self.changes[-1][2:] if self.changes else self.base
+
+
+class Members(dict):
+    """Phase states of one rail, with the cycle each phase last changed state."""
+
+    def __init__(self, clock):
+        super().__init__()
+        self.clock = clock
+        self.changed = {}
+
+    def __setitem__(self, phase, state):
+        if self.get(phase) != state:
+            self.changed[phase] = self.clock()
+        super().__setitem__(phase, state)
+
+    def __delitem__(self, phase):
+        self.changed[phase] = self.clock()
+        super().__delitem__(phase)
+
+    def pop(self, phase, *default):
+        if phase in self:
+            self.changed[phase] = self.clock()
+        return super().pop(phase, *default)
+
+    def clear(self):
+        for phase in self:
+            self.changed[phase] = self.clock()
+        super().clear()
+
+
+class PhaseTrack:
+    """What the model knows of one phase from its PWM edges and current samples."""
+
+    def __init__(self):
+        self.samples = deque(maxlen=256)
+        self.last_strobe = None
+        self.high = 0
+        self.low = 0
+        self.enable = 0
+        self.enable_rise = None
+        self.enable_fall = None
+        self.rise = None
+        self.fall = None
+        self.low_fall = None
+        self.waiting = []
+        self.valleys = {}
+        self.average = Timeline(0)
+        self.skip_open = False
+        self.run = None
+        self.dead_open = -1
+        self.periods = deque(maxlen=4)
+        self.active_from = None
+        self.cut = False
+        self.oc_hold = None
+        self.cause = 0
+        self.isolated_at = None
+
+    def latest(self, cycle):
+        """Latest sample strobed up to and including a cycle."""
+        for strobe, code, zero in reversed(self.samples):
+            if strobe <= cycle:
+                return code, zero
+        return None
 
 
 class RailModel:
     """State of one rail as seen by the trace replay."""
 
-    def __init__(self):
+    def __init__(self, clock=lambda: 0):
         self.shadow = {spec[0]: spec[3] for spec in RAIL_REGS.values() if spec[1] == "S"}
         self.active = dict(self.shadow)
         self.initial_active = dict(self.active)
@@ -284,25 +421,19 @@ class RailModel:
         self.commit_request = None
         self.write_commit = None
         self.commits = []
-        self.above = 0
-        self.below = 0
-        self.count_expect = None
         self.state = RAIL_OFF
         self.state_cycle = 0
+        self.run_cycle = None
         self.comp = CompensatorRail()
-        self.droop = 0
-        self.droop_old = 0
-        self.droop_cycle = -100
+        self.droop = Timeline(0)
         self.next_banks = [0]
         self.free_at = -1000
         self.held = None
         self.pending = deque()
         self.overrun = 0
-        self.overrun_certain = True
         self.swap = None
         self.last_commit = -1000
         self.slew = None
-        self.last_start = -1000
         self.uv_run = 0
         self.window_ov = self.active["OV"] & 0xFFF
         self.window_uv = self.active["UV"] & 0xFFF
@@ -311,6 +442,25 @@ class RailModel:
         self.ov_seen = None
         self.uv_seen = None
         self.duties = []
+        self.trimmed = {}
+        self.traced_current = {}
+
+        # Timebase
+        self.period_start = None
+        self.next_boundary = None
+        self.last_boundary = None
+        self.requests = []
+
+        # Telemetry and phase count
+        self.telem_current = Timeline(0)
+        self.count = Timeline(0)
+        self.driving = Timeline(0)
+        self.fast_update = None
+        self.members = Members(clock)
+        self.above = (0, 0)
+        self.below = (0, 0)
+        self.hold_off = 0
+        self.undecided = None
 
     def commit_pending(self, cycle):
         return self.commit_request is not None and cycle > self.commit_request
@@ -332,6 +482,9 @@ class RailModel:
     def bank_at(self, cycle):
         return self.commits_before(cycle)["BANK"] & 1
 
+    def counted(self):
+        return sorted(p for p, state in self.members.items() if state in ("waking", "active"))
+
 
 class TraceModel:
     """Replays a trace of the top-level testbench and checks it against the specification."""
@@ -345,7 +498,8 @@ class TraceModel:
     # State
 
     def reset(self, cycle):
-        self.rails = [RailModel() for _ in range(self.num_rails)]
+        self.now = 0
+        self.rails = [RailModel(lambda: self.now) for _ in range(self.num_rails)]
         self.global_regs = {
             REG_IRQ_MASK: 0,
             REG_PHASE_ASSIGN: (1 << self.num_phases) - 1,
@@ -355,26 +509,26 @@ class TraceModel:
         }
         self.phase_regs = [{off: spec[3] for off, spec in PHASE_REGS.items() if spec[1] == "RW"}
                            for _ in range(self.num_phases)]
+        self.phases = [PhaseTrack() for _ in range(self.num_phases)]
         self.isolated = [False] * self.num_phases
-        self.isolated_cycle = [None] * self.num_phases
         self.stage_fault = [0] * self.num_phases
-        self.stage_fault_cycle = [None] * self.num_phases
         self.pwm = [(0, 0, 0)] * self.num_phases
         self.pwm_cycle = [0] * self.num_phases
-        self.pulses = [[] for _ in range(self.num_phases)]
-        self.rise = [None] * self.num_phases
-        self.fall = [None] * self.num_phases
-        self.low_fall = [None] * self.num_phases
         self.expect_isolation = {}
-        self.active_count = [0] * self.num_rails
+        self.member_due = {}
         self.expected_records = []
-        self.isolation_unknown = False
-        self.driven = False
         self.time_offset = None
-        self.reset_cycle = cycle
-        self.last_cycle = cycle
+        # Cycles count again from 0 after a reset
+        self.reset_cycle = 0
+        self.last_cycle = -1
+        self.queue = []
+        self.sequence = 0
+        self.timeout_floor = -1
 
-    # Address decode
+    def later(self, cycle, action, *args, order=2):
+        """Run an action once every trace line of the given cycle has been seen."""
+        heapq.heappush(self.queue, (cycle, order, self.sequence, action, args))
+        self.sequence += 1
 
     def decode(self, addr):
         """Return (kind, index, offset) or None for an unmapped address."""
@@ -512,18 +666,19 @@ class TraceModel:
         if offset == REG_PHASE_ISO:
             for phase in range(self.num_phases):
                 if (data & mask) >> phase & 1 and self.isolated[phase]:
-                    if not self.stage_fault[phase]:
+                    if not self.stage_fault[phase] and not self.adc_silent(phase, cycle - 1):
                         self.isolated[phase] = False
                         self.expect_isolation.pop(phase, None)
         elif offset == REG_IRQ_MASK:
             self.global_regs[offset] = ((self.global_regs[offset] & ~mask) | (data & mask)) & 0xFFF
         elif offset == REG_IADC_CFG:
             self.global_regs[offset] = ((self.global_regs[offset] & ~mask) | (data & mask)) & 0xFF0F
+            self.timeout_floor = -1
         elif offset == REG_DEAD_CFG:
             self.global_regs[offset] = ((self.global_regs[offset] & ~mask) | (data & mask)) & 0xFF03FF
-            # The model does not predict dead-phase isolations, so healthy counts go unchecked
-            if self.global_regs[offset] & 0x3FF:
-                self.isolation_unknown = True
+            if not self.global_regs[offset] & 0x3FF:
+                for track in self.phases:
+                    track.run = None
 
     def rail_write(self, cycle, rail, index, offset, data, mask, err):
         name, access, wmask, _ = RAIL_REGS[offset]
@@ -550,8 +705,8 @@ class TraceModel:
             new = ((rail.direct["CTRL"] & ~mask) | (data & mask)) & wmask
             sets_enable = (new & 1) and not enable_before
             refuse = bool(sets_enable) and self.healthy_assigned(index) == 0
-            if sets_enable and self.isolation_unknown:
-                check.note(f"{label}: healthy count unknown after dead-phase checks, refusal not judged")
+            if sets_enable and self.isolation_near(cycle):
+                check.note(f"{label}: an isolation falls due around the write, refusal not judged")
             else:
                 check.ok(err == int(refuse), f"{label} 0x{data:x}: expected PSLVERR {int(refuse)}, seen {err}")
             if err:
@@ -589,7 +744,7 @@ class TraceModel:
             elif offset in (REG_IRQ_MASK, REG_PHASE_ASSIGN, REG_PHASE_RAIL, REG_IADC_CFG, REG_DEAD_CFG):
                 expected = self.global_regs[offset]
             elif offset == REG_TIME:
-                self.time_offset = data - cycle
+                self.time_offset = data - (cycle - 1)
             elif offset == REG_FAULT_LOG:
                 self.check_record(cycle, data)
         elif kind == "rail":
@@ -606,8 +761,10 @@ class TraceModel:
                     expected = None
             elif access == "RW":
                 expected = rail.direct[name]
-            elif name == "OVERRUN" and rail.overrun_certain:
+            elif name == "OVERRUN":
                 expected = rail.overrun
+            elif name == "TELEM_I":
+                self.check_telem_current(cycle, index, data)
         elif kind == "coef":
             bank, coef_index = offset
             expected = self.rails[index].coef[bank][coef_index] & 0xFFFFFFFF
@@ -617,6 +774,10 @@ class TraceModel:
                 expected = self.phase_regs[index][offset]
             elif name == "TRIM":
                 self.check_trim(cycle, index, data)
+            elif name == "CURRENT":
+                self.check_phase_current(cycle, index, data)
+            elif name == "PH_STATUS":
+                self.check_phase_status(cycle, index, data)
         if expected is not None:
             check.ok(data == expected, f"R @{cycle} addr 0x{addr:03x}: expected 0x{expected:x}, seen 0x{data:x}")
 
@@ -630,12 +791,19 @@ class TraceModel:
         assigned = self.assigned(index)
         self.check.ok((data >> 20) & 0xF == assigned, f"{label}: assigned count, expected {assigned}")
         healthy = self.healthy_assigned(index)
-        if self.isolation_unknown or self.driven:
-            # Current ADC timeouts and dead phases are not predicted, so they can only lower the count
-            self.check.ok((data >> 24) & 0xF <= healthy, f"{label}: healthy count, expected {healthy} at most")
+        if self.isolation_near(cycle - 1):
+            self.check.note(f"{label}: an isolation falls due around the read, healthy count not judged")
         else:
             self.check.ok((data >> 24) & 0xF == healthy, f"{label}: healthy count, expected {healthy}")
-        self.check.ok(data & 0xF000F0C8 == 0, f"{label}: reserved bits set")
+        rail = self.rails[index]
+        if rail.state in (RAIL_SOFT_START, RAIL_RUN) and cycle - rail.state_cycle > 2:
+            low, high = rail.count.at(cycle - 1)
+            count = (data >> 16) & 0xF
+            self.check.ok(low <= count <= high, f"{label}: active count {count}, expected {low}..{high}")
+            low, high = rail.driving.at(cycle - 1)
+            count = data >> 28
+            self.check.ok(low <= count <= high, f"{label}: driving count {count}, expected {low}..{high}")
+        self.check.ok(data & 0x0000F0C8 == 0, f"{label}: reserved bits set")
 
     def check_trim(self, cycle, phase, data):
         label = f"R @{cycle} phase {phase} TRIM 0x{data:x}"
@@ -673,10 +841,36 @@ class TraceModel:
                                   f"{label}: stamp {stamp} outside {low}..{high}")
                 del self.expected_records[position]
                 return
-        if code in (FAULT_STAGE, FAULT_OV, FAULT_UV):
+        if code in (FAULT_STAGE, FAULT_DEAD, FAULT_IADC_TIMEOUT, FAULT_OV, FAULT_UV):
             self.check.ok(False, f"{label}: no such fault was seen")
         else:
             self.check.note(f"{label}: not predicted by the model, accepted")
+
+
+    # Phase map and current settings
+
+    def rail_phases(self, index):
+        assign = self.global_regs[REG_PHASE_ASSIGN]
+        return [p for p in range(self.num_phases) if (assign >> p) & 1 and self.phase_rail(p) == index]
+
+    def itrim(self, phase):
+        word = self.phase_regs[phase][0x00]
+        return word & 0x3FF, word >> 16
+
+    def iadc_latency(self):
+        return self.global_regs[REG_IADC_CFG] & 0xF
+
+    def iadc_timeout(self):
+        return (self.global_regs[REG_IADC_CFG] >> 8) & 0xFF
+
+    def adc_silent(self, phase, cycle):
+        timeout = self.iadc_timeout()
+        last = self.phases[phase].last_strobe
+        last = self.reset_cycle if last is None else last
+        return timeout != 0 and cycle - last > timeout
+
+    def isolation_near(self, cycle):
+        return any(earliest - 3 <= cycle <= latest + 1 for earliest, latest, _ in self.expect_isolation.values())
 
     # Rail events
 
@@ -689,6 +883,7 @@ class TraceModel:
     def commit(self, cycle, index):
         rail = self.rails[index]
         old_bank = rail.active_bank()
+        old_period = rail.active["PERIOD"]
         rail.active = dict(rail.shadow)
         rail.commits.append((cycle, dict(rail.active)))
         rail.commit_request = None
@@ -706,27 +901,43 @@ class TraceModel:
             rail.window_uv = uv
             rail.window_wide = False
 
+        # A new P takes over the period that began at the boundary before the commit
+        period = rail.active["PERIOD"]
+        if period != old_period and rail.next_boundary is not None and rail.last_boundary is not None:
+            if cycle == rail.last_boundary + 1:
+                rail.next_boundary = rail.last_boundary + period
+                self.later(rail.next_boundary, self.boundary, index)
+            else:
+                self.check.note(f"C @{cycle} rail {index}: P changed {cycle - rail.last_boundary} cycles "
+                                f"after the boundary")
+
     def state_change(self, cycle, index, state):
         rail = self.rails[index]
         previous = rail.state
         rail.state = state
         rail.state_cycle = cycle
-        self.driven = self.driven or state != RAIL_OFF
         if state in (RAIL_OFF, RAIL_FAULT) or (state == RAIL_SOFT_START and previous != RAIL_SOFT_START):
             for sample in rail.pending:
                 sample.optional = True
             rail.held = None
         if state == RAIL_SOFT_START and previous in (RAIL_OFF, RAIL_FAULT):
             rail.comp.clear()
-            rail.droop = 0
-            rail.droop_old = 0
-            rail.droop_cycle = -100
+            rail.droop.clear(0)
             rail.next_banks = [rail.bank_at(cycle)]
             rail.free_at = cycle
-            rail.slew = (0, cycle)
+            rail.slew = None
             rail.uv_run = 0
+            self.start_phases(cycle, index)
+        if state == RAIL_RUN:
+            rail.run_cycle = cycle
         if state in (RAIL_OFF, RAIL_FAULT):
             rail.slew = None
+            for phase in rail.members:
+                self.phases[phase].active_from = None
+            rail.members.clear()
+            rail.count.set(cycle - 1, cycle + 2, 0)
+            rail.driving.set(cycle - 1, cycle + 2, 0)
+            rail.above = rail.below = (0, 0)
         if state == RAIL_FAULT:
             rail.comp.clear()
             if rail.ov_seen is not None:
@@ -738,35 +949,41 @@ class TraceModel:
             rail.window_wide = False
             if rail.commit_request is not None:
                 rail.commit_request = None
+            rail.next_boundary = None
+            rail.last_boundary = None
+            rail.telem_current.set(cycle, cycle + 1, 0)
         if state in (RAIL_OFF, RAIL_FAULT):
             rail.ov_seen = None
             rail.uv_seen = None
         if state == RAIL_SOFT_START:
             rail.crowbar = False
 
-    def rail_current(self, cycle, index, current):
-        rail = self.rails[index]
-        rail.droop_old = rail.droop
-        rail.droop = droop_codes(rail.active["DROOP"], current)
-        rail.droop_cycle = cycle
-        self.phase_rule(cycle, index, current)
+        # The master counter starts at 0 in the first cycle out of off
+        if previous == RAIL_OFF and state != RAIL_OFF:
+            rail.period_start = cycle
+            rail.last_boundary = None
+            rail.requests = []
+            rail.next_boundary = cycle + rail.active["PERIOD"]
+            self.later(rail.next_boundary, self.boundary, index)
 
-    def sample(self, cycle, index, value, target, raw_values):
+    def voltage_strobe(self, cycle, index, code):
+        rail = self.rails[index]
+        if rail.state == RAIL_OFF:
+            return
+        trim = rail.commits_before(cycle)["VTRIM"]
+        value = trim_voltage(code, to_signed(trim & 0xFFF, 12), trim >> 16)
+        self.later(cycle + SENSE_CYCLES, self.hand_over, index, value, cycle)
+
+    def hand_over(self, cycle, index, value, strobe):
+        """A trimmed sample reaches the compensator 4 cycles after its strobe."""
         rail = self.rails[index]
         check = self.check
-
-        # Trim
-        # Which of the four sense cycles reads the active VTRIM is left open, so a commit inside
-        # that window allows the trim before or after it.
-        if raw_values:
-            trims = set()
-            for regs in (rail.commits_before(cycle - SENSE_CYCLES), rail.active):
-                trim = regs["VTRIM"]
-                trims.add(trim_voltage(raw_values[-1], to_signed(trim & 0xFFF, 12), trim >> 16))
-            check.ok(value in trims, f"E @{cycle} rail {index}: trimmed {value}, expected "
-                     f"{sorted(trims)} from raw {raw_values[-1]}")
-        else:
-            check.ok(False, f"E @{cycle} rail {index}: no V strobe {SENSE_CYCLES} cycles earlier")
+        traced = rail.trimmed.pop(cycle, None)
+        if traced is not None:
+            check.ok(traced[0] == value, f"E @{cycle} rail {index}: trimmed {traced[0]}, expected {value} "
+                     f"from the strobe at {strobe}")
+        elif rail.state in (RAIL_SOFT_START, RAIL_RUN):
+            check.note(f"E @{cycle} rail {index}: no trimmed sample traced for the strobe at {strobe}")
 
         self.check_window(cycle, index, value)
         if rail.crowbar and value <= (rail.active["OV"] >> 16) & 0xFFF:
@@ -779,56 +996,39 @@ class TraceModel:
         if edge:
             check.note(f"E @{cycle} rail {index}: sample in the cycle of a state change")
 
-        # Droop in force at hand-over
-        droop = rail.droop if cycle - rail.droop_cycle >= DROOP_SETTLE else rail.droop_old
+        # The first sample of a soft start loads the target
+        if rail.slew is None and rail.state == RAIL_SOFT_START:
+            rail.slew = (value << 16, cycle)
+        target = self.model_target(cycle, index, traced[1] if traced else None)
+
+        low, high = rail.droop.at(cycle)
+        droops = list(range(low, high + 1)) if high - low < 16 else [low, high]
+        low, high = rail.driving.at(cycle)
+        counts = list(range(max(low, 1), max(high, 1) + 1))
 
         # Hold rule
         start = cycle
         if rail.held is not None and not rail.held.replaced and cycle < rail.held.start:
-            # The held sample is replaced and this one takes its place
             rail.held.replaced = True
-            rail.overrun += 1
+            rail.overrun = min(rail.overrun + 1, 0xFFFF)
             rail.pending.remove(rail.held)
             start = rail.held.start
-            rail.free_at = start
             rail.next_banks = rail.held.banks
-            if start - cycle < BUSY_MAX - BUSY_CYCLES:
-                rail.overrun_certain = False
-                check.note(f"E @{cycle} rail {index}: replacement uncertain, {start - cycle} cycles before start")
-        if cycle < rail.free_at:
+        elif cycle < rail.free_at:
             start = rail.free_at
-            uncertain = rail.free_at - cycle < BUSY_MAX - BUSY_CYCLES
-            if uncertain:
-                rail.overrun_certain = False
-                check.note(f"E @{cycle} rail {index}: hold uncertain, {rail.free_at - cycle} cycles before free")
-        elif cycle - rail.last_start < BUSY_MAX:
-            rail.overrun_certain = False
-            check.note(f"E @{cycle} rail {index}: {cycle - rail.last_start} cycles after the previous "
-                       f"start, hold uncertain")
+        own = ((start + (self.time_offset or 0)) & 1) == index
+        rail.free_at = start + 1 + (BUSY_OWN_SLOT if own else BUSY_OTHER_SLOT)
+        traced_at = start + (TRACE_OWN_SLOT if own else TRACE_OTHER_SLOT)
 
-        target = self.model_target(cycle, index, target)
-        sample = Sample(cycle - SENSE_CYCLES, cycle, start, value, target, droop, rail.next_banks,
-                        rail.cfg_at(cycle), optional=edge)
-        if start > cycle:
-            rail.held = sample
-        else:
-            rail.held = None
+        sample = Sample(strobe, cycle, start, value, target, droops, counts, rail.next_banks,
+                        rail.cfg_at(cycle), traced_at, optional=edge)
+        rail.held = sample if start > cycle else None
         rail.pending.append(sample)
-        rail.last_start = start
-        rail.free_at = start + BUSY_CYCLES
-
-        # Bank for the next output
-        banks = [rail.bank_at(start)]
-        if start > cycle:
-            # The busy time is only known to be about 18 cycles, so a held sample may start a few
-            # cycles either side of our estimate. A bank commit in that spread allows both banks.
-            for commit_cycle, regs in rail.commits:
-                if abs(commit_cycle - start) <= BUSY_MAX - BUSY_MIN and (regs["BANK"] & 1) not in banks:
-                    banks.append(regs["BANK"] & 1)
-        rail.next_banks = banks
+        rail.next_banks = [rail.bank_at(start)]
         if rail.swap == "committed":
             rail.swap = "started"
             sample.ends_swap = True
+        self.fast_add_request(cycle, index, [sat(target - droop - value, 16) for droop in droops])
 
     def slew_advance(self, rail, cycle):
         """Move the slewed target up to a cycle."""
@@ -855,16 +1055,15 @@ class TraceModel:
         self.slew_advance(rail, cycle)
         rail.active = saved
 
-    def model_target(self, cycle, index, target):
+    def model_target(self, cycle, index, traced):
         """Integer part of the slewed target in a cycle, checked against the trace."""
         rail = self.rails[index]
         if rail.slew is None:
-            return target
+            return 0 if traced is None else traced
         self.slew_advance(rail, cycle)
         expected = rail.slew[0] >> 16
-        if not self.check.ok(expected == target, f"E @{cycle} rail {index}: slewed target {target}, "
-                             f"expected {expected}"):
-            rail.slew = None
+        if traced is not None:
+            self.check.ok(expected == traced, f"E @{cycle} rail {index}: slewed target {traced}, expected {expected}")
         return expected
 
     def check_window(self, cycle, index, value):
@@ -909,92 +1108,611 @@ class TraceModel:
         latency = cycle - sample.raw_cycle
         check.ok(latency <= LATENCY_LIMIT, f"D @{cycle} rail {index}: latency {latency} cycles "
                  f"from the strobe at {sample.raw_cycle}")
+        check.ok(cycle == sample.traced_at, f"D @{cycle} rail {index}: duty traced {cycle - sample.start} cycles "
+                 f"after its update start at {sample.start}, expected at {sample.traced_at}")
 
+        # Every setting the specification leaves open gives one candidate
         candidates = []
-        error = sat(sample.target - sample.droop - sample.value, 16)
         for bank in sample.banks:
-            trial = rail.comp.copy()
-            result = trial.step(error, rail.coef[bank], sample.config)
-            candidates.append((result, trial, bank))
+            for droop in sample.droops:
+                for count in sample.counts:
+                    error = sat(sample.target - droop - sample.value, 16)
+                    trial = rail.comp.copy()
+                    result = trial.step(error, rail.coef[bank], sample.config, count)
+                    candidates.append((result, trial, bank, droop, count))
         match = [c for c in candidates if c[0].duty == value]
         if match:
-            result, state, bank = match[0]
+            result, state, bank, droop, count = match[0]
             check.ok(True, "")
         else:
-            result, state, bank = candidates[0]
+            result, state, bank, droop, count = candidates[0]
             check.ok(False, f"D @{cycle} rail {index}: duty {value}, expected {result.duty} "
-                     f"(sample {sample.value} at {sample.entry}, T {sample.target}, D {sample.droop}, "
-                     f"e {result.error}, bank {bank}, u {result.output})")
+                     f"(sample {sample.value} at {sample.entry}, T {sample.target}, D {sample.droops}, "
+                     f"N {sample.counts}, e {result.error}, bank {sample.banks}, u {result.output})")
         rail.comp = state
         rail.duties.append((cycle, value, result.ontime, latency))
-        if getattr(sample, "ends_swap", False):
+        if sample.ends_swap:
             rail.swap = cycle
+
+    # Timebase and rail current
+
+    def boundary(self, cycle, index):
+        rail = self.rails[index]
+        if rail.next_boundary != cycle:
+            return
+        self.check_requests(cycle, index)
+        rail.last_boundary = cycle
+        rail.period_start = cycle
+        rail.next_boundary = cycle + rail.active["PERIOD"]
+        self.later(rail.next_boundary, self.boundary, index)
+
+        # Sum of the latest averages of the active and shedding phases
+        period = rail.active["PERIOD"]
+        low = high = 0
+        for phase in self.rail_phases(index):
+            track = self.phases[phase]
+            self.widen_for_skips(phase, cycle, period)
+            average_low, average_high = track.average.at(cycle)
+            changing = any(edge is not None and abs(edge - cycle) <= 2
+                           for edge in (track.enable_fall, track.enable_rise, track.isolated_at))
+            if changing:
+                low += min(0, average_low)
+                high += max(0, average_high)
+            elif track.enable and not self.isolated[phase]:
+                low += average_low
+                high += average_high
+        self.later(cycle + RAIL_CURRENT_DELAY, self.rail_current_ready, index, cycle, low, high)
+
+    def check_requests(self, cycle, index):
+        """Voltage requests of the period that ends at this boundary."""
+        rail = self.rails[index]
+        begin = rail.period_start
+        seen = [q for q in rail.requests if begin < q <= cycle]
+        rail.requests = [q for q in rail.requests if q > cycle]
+        count = len(self.rail_phases(index))
+        if count == 0:
+            return
+        step = ((cycle - begin) * (65536 // count)) >> 16
+        expected = [begin + k * step + 1 for k in range(count)]
+        self.check.ok(seen == expected, f"Q @{begin} rail {index}: requests at {seen[:12]} in the period "
+                      f"from {begin} to {cycle}, expected {expected}")
+
+    def widen_for_skips(self, phase, cycle, period, since=None, force=False):
+        """A phase that has not risen for a while may have ended skipped periods we cannot place."""
+        track = self.phases[phase]
+        if not track.enable or self.isolated[phase]:
+            return
+        if since is None:
+            marks = [edge for edge in (track.rise, track.enable_rise) if edge is not None]
+            if not marks:
+                return
+            since = max(marks)
+        if cycle - since <= SKIP_GAP * period and not force:
+            return
+        zero, gain = self.itrim(phase)
+        low, high = track.average.last()
+        for strobe, code, _ in track.samples:
+            if strobe >= since and 0 < code < ICODE_MAX:
+                value = current_average(code, code, zero, gain)
+                low = min(low, value)
+                high = max(high, value)
+        if (low, high) != track.average.last() or not track.skip_open:
+            track.average.set(since, NEVER, low, high)
+        track.skip_open = True
+
+    def rail_current_ready(self, cycle, index, boundary, low, high):
+        rail = self.rails[index]
+        if rail.state == RAIL_OFF:
+            return
+        traced = rail.traced_current.pop(cycle, None)
+        if traced is not None:
+            self.check.ok(low <= traced <= high, f"I @{cycle} rail {index}: rail current {traced}, expected "
+                          f"{low}..{high} from the boundary at {boundary}")
+        r_ll = rail.active["DROOP"]
+        rail.droop.set(cycle + DROOP_SETTLE, cycle + DROOP_SETTLE, droop_codes(r_ll, low), droop_codes(r_ll, high))
+
+        # Telemetry average, bounded from both ends because it is monotonic in its inputs
+        shift = rail.direct["TELEM_CFG"] & 0xF
+        old_low, old_high = rail.telem_current.last()
+        new_low = old_low + (((low << 4) - old_low) >> shift)
+        new_high = old_high + (((high << 4) - old_high) >> shift)
+        rail.telem_current.set(boundary + TELEM_EARLIEST, boundary + TELEM_LATEST, new_low, new_high)
+        self.phase_rule(cycle, index, low, high)
+
+    # Phase management
+
+    def unused_healthy(self, index):
+        rail = self.rails[index]
+        return [p for p in self.rail_phases(index) if not self.isolated[p] and p not in rail.members
+                and p not in self.expect_isolation]
+
+    def limits(self, regs):
+        ctrl = regs["PHASE_CTRL"]
+        phase_max = max((ctrl >> 4) & 0xF, 1)
+        phase_min = min(max(ctrl & 0xF, 1), phase_max)
+        return phase_min, phase_max
+
+    def set_count(self, index, earliest, latest):
+        rail = self.rails[index]
+        count = len(rail.counted())
+        rail.count.set(earliest, latest, count)
+
+    def set_driving(self, index, earliest, latest):
+        rail = self.rails[index]
+        count = sum(1 for state in rail.members.values() if state in ("active", "shedding"))
+        rail.driving.set(earliest, latest, count)
+
+    def start_phases(self, cycle, index):
+        """Soft start activates the lowest healthy phases at once, with no wake time."""
+        rail = self.rails[index]
+        _, phase_max = self.limits(rail.active)
+        rail.members.clear()
+        for phase in self.unused_healthy(index)[:phase_max]:
+            rail.members[phase] = "active"
+        for phase in rail.members:
+            self.phases[phase].active_from = cycle + 1
+        rail.above = rail.below = (0, 0)
+        rail.hold_off = 0
+        rail.fast_update = None
+        self.set_count(index, cycle - 1, cycle + 1)
+        self.set_driving(index, cycle, cycle + 2)
+
+    def add_phases(self, update, index, goal):
+        """Fill the rail up to a goal count in the update of the given cycle."""
+        rail = self.rails[index]
+        _, phase_max = self.limits(rail.active)
+        wanted = min(goal, phase_max) - len(rail.counted())
+        added = 0
+        wake = ((rail.active["PHASE_CTRL"] >> 16) & 0xFF) * 16
+        for phase in self.unused_healthy(index):
+            if added >= wanted:
+                break
+            rail.members[phase] = "waking"
+            self.member_due[phase] = (update + 6, 1)
+            self.later(update + wake, self.wake_done, index, phase, update)
+            added += 1
+        for phase in sorted(p for p, state in rail.members.items() if state == "shedding"):
+            if added >= wanted:
+                break
+            rail.members[phase] = "active"
+            self.phases[phase].active_from = update + 1
+            self.member_due.pop(phase, None)
+            added += 1
+        if added:
+            self.set_count(index, update + 1, update + 1)
+        return added
+
+    def wake_done(self, cycle, index, phase, update):
+        rail = self.rails[index]
+        if rail.members.get(phase) == "waking":
+            rail.members[phase] = "active"
+            self.phases[phase].active_from = cycle
+            self.set_driving(index, cycle, cycle + 3)
+
+    def shed_phase(self, update, index):
+        """One shed, the highest waking phase if there is one, else the highest active phase."""
+        rail = self.rails[index]
+        waking = sorted(p for p, state in rail.members.items() if state == "waking")
+        active = sorted(p for p, state in rail.members.items() if state == "active")
+        if waking:
+            del rail.members[waking[-1]]
+            self.member_due[waking[-1]] = (update + 6, 0)
+        elif active:
+            rail.members[active[-1]] = "shedding"
+            self.phases[active[-1]].active_from = None
+            period = rail.active["PERIOD"]
+            self.member_due[active[-1]] = (update + 2 * (period + (period >> 2)), 0)
+        self.set_count(index, update + 1, update + 1)
+
+    def phase_rule(self, cycle, index, low, high):
+        """The load decision of one boundary, from the model's own rail current, in the update 2
+        cycles after it."""
+        rail = self.rails[index]
+        regs = rail.active
+        ctrl = regs["PHASE_CTRL"]
+        phase_min, phase_max = self.limits(regs)
+        debounce = max((ctrl >> 8) & 0xFF, 1)
+        count = len(rail.counted())
+        update = cycle + 2
+        if rail.state != RAIL_RUN or count == 0:
+            rail.above = rail.below = (0, 0)
+            return
+        if count > phase_max:
+            self.shed_phase(update, index)
+            rail.above = rail.below = (0, 0)
+            return
+        if not (ctrl >> 24) & 1:
+            rail.above = rail.below = (0, 0)
+            rail.hold_off = 0
+            return
+
+        # Decisions next to a fast-add update are dropped
+        fast = rail.fast_update
+        if fast is not None and fast - 1 <= cycle <= fast:
+            rail.above = rail.below = (0, 0)
+            return
+
+        level = regs["PHASE_LEVEL"]
+        add_level = level & 0xFFFF
+        shed_level = level >> 16
+        above = (low > count * add_level, high > count * add_level)
+        below = (not above[1] and high < (count - 1) * shed_level, not above[0] and low < (count - 1) * shed_level)
+        rail.above = tuple(rail.above[k] + 1 if above[k] else 0 for k in range(2))
+        rail.below = tuple(rail.below[k] + 1 if below[k] else 0 for k in range(2))
+        holding = rail.hold_off > 0
+        if holding:
+            rail.hold_off -= 1
+            rail.below = (0, 0)
+        unused = len(self.unused_healthy(index)) + sum(1 for s in rail.members.values() if s == "shedding")
+
+        if rail.above[1] >= debounce and count < phase_max and unused:
+            if rail.above[0] < debounce:
+                self.check.note(f"I @{cycle} rail {index}: add decision open, current {low}..{high}")
+                rail.undecided = ("add", update)
+                return
+            goals = [min(phase_max, 1 + sum(1 for n in range(1, MAX_PHASES) if value > n * add_level))
+                     for value in (low, high)]
+            if goals[0] != goals[1]:
+                self.check.note(f"I @{cycle} rail {index}: sized add open between {goals[0]} and {goals[1]}")
+            self.add_phases(update, index, goals[0])
+            rail.above = rail.below = (0, 0)
+        elif rail.below[1] >= debounce and count > phase_min:
+            if rail.below[0] < debounce:
+                self.check.note(f"I @{cycle} rail {index}: shed decision open, current {low}..{high}")
+                rail.undecided = ("shed", update)
+                return
+            self.shed_phase(update, index)
+            rail.above = rail.below = (0, 0)
+
+    def fast_add_request(self, cycle, index, errors):
+        """A large raw error fills the rail to PHASE_MAX in the update of cycle h + 2."""
+        rail = self.rails[index]
+        regs = rail.active
+        level = regs["FAST_ADD"] & 0xFFF
+        if not level or rail.state != RAIL_RUN or rail.crowbar or not (regs["PHASE_CTRL"] >> 24) & 1:
+            return
+        requested = [error > level for error in errors]
+        if not any(requested):
+            return
+        if not all(requested):
+            self.check.note(f"E @{cycle} rail {index}: fast add open, errors {errors}")
+            return
+        update = cycle + 2
+        rail.fast_update = update
+        rail.hold_off = max((regs["FAST_ADD"] >> 16) & 0xFF, 1)
+        rail.above = rail.below = (0, 0)
+        _, phase_max = self.limits(regs)
+        self.later(update, self.fast_add_update, index, phase_max)
+
+    def fast_add_update(self, cycle, index, phase_max):
+        rail = self.rails[index]
+        if rail.state != RAIL_RUN or rail.crowbar or not (rail.active["PHASE_CTRL"] >> 24) & 1:
+            rail.hold_off = 0
+            return
+        self.add_phases(cycle, index, self.limits(rail.active)[1])
+
+    def remove_phase(self, phase, earliest, latest):
+        """An isolated phase leaves its rail, and the restore goal refills it in the same update."""
+        index = self.phase_rail(phase)
+        if index >= self.num_rails:
+            return
+        rail = self.rails[index]
+        if phase not in rail.members:
+            return
+        rail.members.pop(phase)
+        self.phases[phase].active_from = None
+        self.set_driving(index, earliest, latest)
+        if rail.state not in (RAIL_SOFT_START, RAIL_RUN) or rail.crowbar:
+            self.set_count(index, earliest, latest)
+            return
+        phase_min, _ = self.limits(rail.active)
+        if len(rail.counted()) < phase_min and self.add_phases(earliest, index, phase_min):
+            rail.count.changes[-1] = (earliest, latest) + rail.count.changes[-1][2:]
+        else:
+            self.set_count(index, earliest, latest)
+
+    # Isolation
+
+    def isolate(self, phase, cause, earliest, latest):
+        if self.isolated[phase] or phase in self.expect_isolation:
+            return
+        self.expect_isolation[phase] = (earliest, latest, cause)
+        self.phases[phase].cause = cause
+        self.phases[phase].isolated_at = latest
+        self.add_record(earliest, cause, self.phase_rail(phase), phase)
+        self.remove_phase(phase, earliest - 2, latest + 1)
+
+    def peer_side(self, peer, cycle, clip):
+        """True when a peer is on the other side of a clip, False when not, None when the model
+        cannot tell because a skipped period of the peer may have ended."""
+        track = self.phases[peer]
+        since = track.active_from
+        if since is None or since > cycle:
+            return False
+        periods = [period for period in track.periods if since <= period[0] + 1 <= cycle]
+        if not periods:
+            return False
+        if track.skip_open:
+            return None
+        end, clipped, _ = periods[-1]
+        if clip == ICODE_MAX or clipped:
+            return not clipped
+
+        # The average of a period counts for this rule from the 21st cycle after its end
+        counted = [average for finish, _, average in periods if finish + LONE_AVERAGE_DELAY <= cycle]
+        if not counted:
+            return None
+        return counted[-1] >= 1
+
+    def lone_sample(self, cycle, phase, code):
+        """Runs of lone clipped samples, judged at every strobe of an active phase."""
+        track = self.phases[phase]
+        index = self.phase_rail(phase)
+        rail = self.rails[index] if index < self.num_rails else None
+        active = rail is not None and rail.members.get(phase) == "active"
+        if not self.global_regs[REG_DEAD_CFG] & 0x3FF or not active or self.isolated[phase]:
+            track.run = None
+            return
+        lone = False
+        if code in (0, ICODE_MAX):
+            peers = [p for p, state in rail.members.items() if state == "active" and p != phase]
+            sides = [self.peer_side(peer, cycle, code) for peer in peers]
+            lone = bool(peers) and (False if False in sides else None if None in sides else True)
+        if lone is None:
+            track.run = None
+            track.dead_open = cycle + 2 * rail.active["PERIOD"]
+            self.check.note(f"A @{cycle} phase {phase}: lone clip open, a peer may have skipped")
+            return
+        if not lone:
+            track.run = None
+            return
+        if track.run is None or track.run[0] != code:
+            track.run = (code, cycle)
+        elif cycle - track.run[1] >= rail.active["PERIOD"]:
+            track.run = None
+            due = cycle + DEAD_ISOLATION_DELAY
+            self.isolate(phase, FAULT_DEAD, due, due)
+
+    def valley_done(self, cycle, phase, rise):
+        track = self.phases[phase]
+        limit = rise + self.iadc_latency()
+        valley = None
+        for strobe, code, _ in reversed(track.samples):
+            if strobe < limit:
+                valley = (strobe, code)
+                break
+        track.valleys[rise] = valley
+
+    def current_sample(self, cycle, phase, code):
+        track = self.phases[phase]
+        zero, gain = self.itrim(phase)
+        taken = cycle - self.iadc_latency()
+        track.samples.append((cycle, code, zero))
+        track.last_strobe = cycle
+        self.lone_sample(cycle, phase, code)
+
+        # Peak of a finished pulse
+        for period in list(track.waiting):
+            if taken > period["fall"]:
+                track.waiting.remove(period)
+                self.peak_done(cycle, phase, period, code, zero, gain)
+
+        # Overcurrent, judged against the phase in the strobe cycle
+        if code > self.phase_regs[phase][0x04]:
+            index = self.phase_rail(phase)
+            rail = self.rails[index] if index < self.num_rails else self.rails[0]
+            min_on = rail.active["PWM_TIMING"] & 0xFF
+            if track.high and track.rise is not None and cycle - track.rise >= min_on:
+                track.cut = True
+            elif not track.high:
+                track.oc_hold = cycle
+
+    def peak_done(self, cycle, phase, period, code, zero, gain):
+        track = self.phases[phase]
+        valley = track.valleys.pop(period["rise"], None)
+        if valley is None:
+            self.check.note(f"A @{cycle} phase {phase}: no valley for the rise at {period['rise']}")
+            return
+        valley_code = valley[1]
+        clipped = valley_code in (0, ICODE_MAX) or code in (0, ICODE_MAX)
+        if period["counted"] and not self.isolated[phase] and phase not in self.expect_isolation:
+            if not clipped:
+                value = current_average(valley_code, code, zero, gain)
+                track.average.set(cycle + AVERAGE_EARLIEST, cycle + AVERAGE_LATEST, value)
+            track.skip_open = False
+            track.periods.append((cycle, clipped, track.average.last()[0]))
+
+        self.peak_count(cycle, phase, code, valley_code, clipped, period["width"])
+
+    def peak_count(self, cycle, phase, code, valley_code, clipped, width):
+        """Ripple rule for a peak strobed in this cycle."""
+        track = self.phases[phase]
+        dead = self.global_regs[REG_DEAD_CFG]
+        ripple = dead & 0x3FF
+        if ripple and track.enable and not clipped and width >= max((dead >> 16) & 0xFF, 1):
+            if code - valley_code < ripple:
+                due = cycle + DEAD_ISOLATION_DELAY
+                self.isolate(phase, FAULT_DEAD, due, due)
+
+    def check_iadc_timeouts(self, cycle):
+        """Current ADC silence of driving phases, looked at only once the earliest deadline passes."""
+        timeout = self.iadc_timeout()
+        self.timeout_floor = NEVER
+        if not timeout:
+            return
+        for phase, track in enumerate(self.phases):
+            if not track.enable or self.isolated[phase] or phase in self.expect_isolation:
+                continue
+            marks = [edge for edge in (track.last_strobe, track.enable_rise) if edge is not None]
+            since = max(marks) if marks else self.reset_cycle
+            if cycle - 1 > since + timeout:
+                self.isolate(phase, FAULT_IADC_TIMEOUT, since + timeout + 1, since + timeout + 6)
+            else:
+                self.timeout_floor = min(self.timeout_floor, since + timeout)
 
     # Power stages
 
     def pwm_event(self, cycle, phase, high, low, enable):
         check = self.check
+        track = self.phases[phase]
         before = self.pwm[phase]
         self.pwm[phase] = (high, low, enable)
+        self.pwm_cycle[phase] = cycle
         label = f"P @{cycle} phase {phase}"
         check.ok(not (high and low), f"{label}: high and low together")
         check.ok(enable or not (high or low), f"{label}: PWM driven with enable low")
         if self.isolated[phase] and (high or low or enable):
             check.ok(False, f"{label}: isolated phase drives ({high} {low} {enable})")
-        rail_index = self.phase_rail(phase)
-        rail = self.rails[rail_index] if rail_index < self.num_rails else self.rails[0]
+        index = self.phase_rail(phase)
+        rail = self.rails[index] if index < self.num_rails else self.rails[0]
         timing = rail.active["PWM_TIMING"]
         min_on = timing & 0xFF
         min_off = (timing >> 8) & 0xFF
         dead = (timing >> 16) & 0x3F
+        period = rail.active["PERIOD"]
         if rail.crowbar and high:
             check.ok(False, f"{label}: high during the OV crowbar")
 
-        # Edges
+        # Normal modulation, decided from the model's own isolation, crowbar and overcurrent
+        normal = (rail.state in (RAIL_SOFT_START, RAIL_RUN) and not rail.crowbar and not self.isolated[phase]
+                  and phase not in self.expect_isolation and cycle - rail.state_cycle > 2)
+        settled = cycle - rail.last_commit > 2 * period
+
+        # Enable
+        if enable and not before[2]:
+            track.enable_rise = cycle
+            self.timeout_floor = min(self.timeout_floor, cycle + self.iadc_timeout())
+            track.average.clear(0)
+            track.skip_open = False
+            track.run = None
+            track.periods.clear()
+            track.waiting = []
+            track.valleys = {}
+            self.enable_rise_event(cycle, phase, index)
+        if before[2] and not enable:
+            # A period held off by a crowbar or a fault may end as a skipped one before the enable falls
+            if rail.crowbar or rail.state not in (RAIL_SOFT_START, RAIL_RUN):
+                self.widen_for_skips(phase, cycle, period, force=True)
+            track.enable_fall = cycle
+            self.enable_fall_event(cycle, phase, index)
+        track.enable = enable
+
+        # High side
         if high and not before[0]:
-            if self.low_fall[phase] is not None and rail.state in (RAIL_SOFT_START, RAIL_RUN):
-                gap = cycle - self.low_fall[phase]
-                check.ok(gap >= dead, f"{label}: rise {gap} cycles after the low side, dead time {dead}")
-            if self.fall[phase] is not None:
-                off_time = cycle - self.fall[phase]
+            if track.fall is not None and normal and track.oc_hold is None:
+                off_time = cycle - track.fall
                 check.ok(off_time >= min_off, f"{label}: off time {off_time} below MIN_OFF {min_off}")
-            previous = self.rise[phase]
-            if previous is not None and rail.state in (RAIL_SOFT_START, RAIL_RUN):
-                gap = cycle - previous
-                period = rail.active["PERIOD"]
+            # Only a low side that was on in this off time hands over to the rise
+            low_on = (track.low_fall is not None and track.fall is not None and track.low_fall > track.fall
+                      and (track.enable_rise is None or track.low_fall > track.enable_rise)
+                      and cycle - track.low_fall < period)
+            if low_on and normal and settled and track.oc_hold is None:
+                gap = cycle - track.low_fall
+                check.ok(gap == dead, f"{label}: rise {gap} cycles after the low side, DEAD {dead}")
+            if track.rise is not None and rail.state in (RAIL_SOFT_START, RAIL_RUN):
+                gap = cycle - track.rise
                 check.ok(gap >= (3 * min(period, self.prev_period(rail))) // 8,
                          f"{label}: two rises {gap} cycles apart, P {period}")
-            self.rise[phase] = cycle
+
+                # A long gap hides a skipped period, whose average was written somewhere inside it
+                self.widen_for_skips(phase, cycle, period, since=track.rise)
+            track.rise = cycle
+            track.cut = False
+            track.oc_hold = None
+            if index < self.num_rails and rail.members.get(phase) == "waking":
+                rail.members[phase] = "active"
+            self.later(cycle + self.iadc_latency(), self.valley_done, phase, cycle, order=1)
         if before[0] and not high:
-            self.fall[phase] = cycle
-            if self.rise[phase] is not None:
-                width = cycle - self.rise[phase]
-                forced = not enable or low or self.isolated[phase] or rail.state not in (RAIL_SOFT_START, RAIL_RUN)
+            track.fall = cycle
+            if track.rise is not None:
+                width = cycle - track.rise
+                forced = not normal or track.cut or not enable or low
                 if not forced:
                     check.ok(width >= min_on, f"{label}: pulse of {width} below MIN_ON {min_on}")
-                    # Overcurrent cuts are not predicted, so with a limit below full scale only the
-                    # upper width bound holds
-                    cut = self.phase_regs[phase][0x04] < 0x3FF
-                    self.check_width(cycle, phase, rail, width, cut)
+                    self.check_width(cycle, phase, rail, width)
+                track.waiting = [{"rise": track.rise, "fall": cycle, "width": width,
+                                  "counted": bool(enable) and not self.isolated[phase]}]
             if low:
                 check.ok(False, f"{label}: high to low without dead time")
+
+        # Low side
         if low and not before[1]:
-            if self.fall[phase] is not None and rail.state in (RAIL_SOFT_START, RAIL_RUN) and not rail.crowbar:
-                gap = cycle - self.fall[phase]
-                check.ok(gap >= dead, f"{label}: low side {gap} cycles after the fall, dead time {dead}")
+            if rail.state == RAIL_SOFT_START and not rail.crowbar and self.rising(rail, cycle - 1):
+                check.ok(False, f"{label}: low side driven while the soft start ramps up")
+            run_long = rail.run_cycle is not None and cycle - rail.run_cycle > 2 * period
+            if track.fall is not None and normal and settled and run_long and not track.cut:
+                gap = cycle - track.fall
+                if gap < period:
+                    check.ok(gap == dead, f"{label}: low side {gap} cycles after the fall, DEAD {dead}")
         if before[1] and not low:
-            self.low_fall[phase] = cycle
-        self.pwm_cycle[phase] = cycle
+            track.low_fall = cycle
+        track.high = high
+        track.low = low
+
+    def rising(self, rail, cycle):
+        """Soft start before its first sample, or with the target below the committed one."""
+        if rail.slew is None:
+            return True
+        self.slew_advance(rail, cycle)
+        return rail.slew[0] < rail.active["VTARGET"] << 16
+
+    def enable_rise_event(self, cycle, phase, index):
+        if index >= self.num_rails:
+            return
+        rail = self.rails[index]
+        if phase in rail.members or rail.crowbar:
+            return
+        if rail.undecided and rail.undecided[0] == "add":
+            rail.members[phase] = "waking"
+            wake = ((rail.active["PHASE_CTRL"] >> 16) & 0xFF) * 16
+            self.later(rail.undecided[1] + wake, self.wake_done, index, phase, rail.undecided[1])
+            self.set_count(index, rail.undecided[1] + 1, cycle)
+            rail.above = rail.below = (0, 0)
+            rail.undecided = None
+            return
+        self.check.ok(False, f"P @{cycle} phase {phase}: enable raised, but the model keeps the phase unused")
+
+    def enable_fall_event(self, cycle, phase, index):
+        if index >= self.num_rails:
+            return
+        rail = self.rails[index]
+        state = rail.members.get(phase)
+        if state is None:
+            return
+        self.phases[phase].active_from = None
+        if state == "shedding" or rail.state not in (RAIL_SOFT_START, RAIL_RUN) or rail.crowbar:
+            del rail.members[phase]
+            self.set_driving(index, cycle - 1, cycle + 2)
+            return
+        undecided = getattr(rail, "undecided", None)
+        if undecided and undecided[0] == "shed":
+            del rail.members[phase]
+            self.set_count(index, undecided[1] + 1, cycle)
+            self.set_driving(index, cycle - 1, cycle + 2)
+            rail.undecided = None
+            return
+        if self.phases[phase].dead_open >= cycle - DEAD_ISOLATION_DELAY:
+            self.check.note(f"P @{cycle} phase {phase}: isolated while the lone-clip rule was open, accepted")
+            self.isolated[phase] = True
+            self.phases[phase].cause = FAULT_DEAD
+            self.add_record(cycle, FAULT_DEAD, index, phase)
+            self.remove_phase(phase, cycle - 4, cycle + 1)
+            return
+        self.check.ok(False, f"P @{cycle} phase {phase}: enable dropped while the model has it {state}")
+        del rail.members[phase]
+        self.set_count(index, cycle - 4, cycle)
+        self.set_driving(index, cycle - 4, cycle + 1)
 
     def prev_period(self, rail):
         if len(rail.commits) >= 2:
             return rail.commits[-2][1]["PERIOD"]
         return rail.initial_active["PERIOD"]
 
-    def check_width(self, cycle, phase, rail, width, cut=False):
+    def check_width(self, cycle, phase, rail, width):
         """A pulse lies within the on-times that were in force during its period."""
+        track = self.phases[phase]
         period = rail.active["PERIOD"]
-        window_start = self.rise[phase] - period
+        window_start = track.rise - period
         ontimes = [t for c, _, t, _ in rail.duties if window_start <= c <= cycle]
         earlier = [t for c, _, t, _ in rail.duties if c < window_start]
         if earlier:
@@ -1009,47 +1727,81 @@ class TraceModel:
         longest = period + (period >> 2)
         low = max(min((min(ontimes) - bound) >> 4, longest - min_off), min_on)
         high = max(min(((max(ontimes) + bound) >> 4) + 1, longest - min_off), min_on)
-        low = 0 if cut else low
         self.check.ok(low <= width <= high, f"P @{cycle} phase {phase}: width {width} outside "
                       f"{low}..{high} from on-times {min(ontimes)}..{max(ontimes)}")
 
     def stage_fault_event(self, cycle, phase, fault):
         self.stage_fault[phase] = fault
         if fault:
-            self.stage_fault_cycle[phase] = cycle
-            if not self.isolated[phase]:
-                self.expect_isolation[phase] = cycle
-                rail = self.phase_rail(phase)
-                self.add_record(cycle, FAULT_STAGE, rail, phase)
+            self.isolate(phase, FAULT_STAGE, cycle + 1, cycle + 5)
 
-    def count_change(self, cycle, index, count):
-        rail = self.rails[index]
-        before = self.active_count[index]
-        self.active_count[index] = count
-        if rail.count_expect is not None:
-            direction = rail.count_expect[0]
-            if (count - before) * direction > 0:
-                self.check.ok(True, "")
-                rail.count_expect = None
-        rail.above = rail.below = 0
+    # Register reads of the current path
+
+    def check_telem_current(self, cycle, index, data):
+        low, high = self.rails[index].telem_current.at(cycle - 1)
+        value = to_signed(data & 0xFFFFFF, 24)
+        self.check.ok(data >> 24 == 0 and low <= value <= high,
+                      f"R @{cycle} rail {index} TELEM_I {value}, expected {low}..{high}")
+
+    def check_phase_current(self, cycle, phase, data):
+        track = self.phases[phase]
+        if track.enable and not self.isolated[phase]:
+            self.widen_for_skips(phase, cycle, self.rails[min(self.phase_rail(phase), self.num_rails - 1)].active["PERIOD"])
+        low, high = track.average.at(cycle - 1)
+        value = to_signed(data & 0xFFFF, 16)
+        self.check.ok(data >> 16 == 0 and low <= value <= high,
+                      f"R @{cycle} phase {phase} CURRENT {value}, expected {low}..{high}")
+
+    def check_phase_status(self, cycle, phase, data):
+        track = self.phases[phase]
+        word = cycle - 1
+        state = data & 0x7
+        label = f"R @{cycle} phase {phase} PH_STATUS 0x{data:x}"
+        self.check.ok(data & ~0xF7 == 0, f"{label}: reserved bits set")
+        if self.isolation_near(word) or any(edge is not None and abs(edge - word) <= 3
+                                            for edge in (track.enable_rise, track.enable_fall)):
+            self.check.note(f"{label}: state changes around the read, not judged")
+            return
+        index = min(self.phase_rail(phase), self.num_rails - 1)
+        members = self.rails[index].members
+        changed = members.changed.get(phase)
+        if self.isolated[phase]:
+            self.check.ok(state == 4 and (data >> 4) & 0xF == track.cause,
+                          f"{label}: expected isolated with cause {track.cause}")
+        elif changed is not None and word - 4 <= changed <= word + 1:
+            self.check.note(f"{label}: phase state changes around the read, not judged")
+        elif phase in members:
+            expected = {"waking": 1, "active": 2, "shedding": 3}[members[phase]]
+            self.check.ok(state == expected, f"{label}: expected {members[phase]}")
+        else:
+            self.check.ok(state == 0 or (state in (1, 2, 3) and track.enable),
+                          f"{label}: expected off")
 
     def advance(self, cycle):
-        """Checks that fall due before the given cycle."""
-        for phase, start in list(self.expect_isolation.items()):
-            if self.pwm[phase] == (0, 0, 0) and self.pwm_cycle[phase] >= start:
+        """Deferred model steps and checks that fall due before the given cycle."""
+        while self.queue and self.queue[0][0] < cycle:
+            due, _, _, action, args = heapq.heappop(self.queue)
+            self.now = due
+            action(due, *args)
+        if cycle - 1 > self.timeout_floor:
+            self.check_iadc_timeouts(cycle)
+        for phase, (due, enable) in list(self.member_due.items()):
+            if self.phases[phase].enable == enable or self.isolated[phase]:
+                del self.member_due[phase]
+            elif cycle > due:
+                word = "raised" if enable else "dropped"
+                self.check.ok(False, f"P @{due} phase {phase}: enable not {word} after the model's "
+                              f"{'add' if enable else 'shed'}")
+                del self.member_due[phase]
+        for phase, (earliest, latest, cause) in list(self.expect_isolation.items()):
+            low = self.pwm[phase] == (0, 0, 0)
+            if low and self.pwm_cycle[phase] <= latest:
                 self.isolated[phase] = True
-                self.isolated_cycle[phase] = self.pwm_cycle[phase]
-                self.check.ok(self.pwm_cycle[phase] - start <= 5,
-                              f"G @{start} phase {phase}: isolated after {self.pwm_cycle[phase] - start} cycles")
                 del self.expect_isolation[phase]
-            elif cycle - start > 5:
-                if self.pwm[phase] == (0, 0, 0):
-                    self.isolated[phase] = True
-                    self.check.ok(True, "")
-                else:
-                    self.check.ok(False, f"G @{start} phase {phase}: still driving {self.pwm[phase]} "
-                                  f"at {cycle}, isolation due within 4 cycles")
-                    self.isolated[phase] = True
+            elif cycle > latest:
+                self.check.ok(low, f"isolation @{earliest} phase {phase} cause {cause}: still driving "
+                              f"{self.pwm[phase]} at {cycle}, due by {latest}")
+                self.isolated[phase] = True
                 del self.expect_isolation[phase]
         for index, rail in enumerate(self.rails):
             for seen, name in ((rail.ov_seen, "OV"), (rail.uv_seen, "UV")):
@@ -1060,44 +1812,12 @@ class TraceModel:
                     rail.uv_seen = None if name == "UV" else rail.uv_seen
         self.last_cycle = cycle
 
-    # Phase count rule
-
-    def phase_rule(self, cycle, index, current):
-        """Add and shed decisions of one boundary, judged at the next one."""
+    def count_line(self, cycle, index, count):
+        """The traced active count only aligns the model, a value outside its range is reported."""
         rail = self.rails[index]
-        if rail.count_expect is not None:
-            direction, count, seen = rail.count_expect
-            word = "added" if direction > 0 else "shed"
-            self.check.ok(False, f"I @{seen} rail {index}: debounce met at N {count}, no phase {word} "
-                          f"by the next boundary")
-            rail.count_expect = None
-
-        # The boundary that brings a commit or the entry to run may be judged with either
-        # setting, so we restart the count there and never expect a decision early.
-        regs = rail.commits_before(cycle)
-        ctrl = regs["PHASE_CTRL"]
-        count = self.active_count[index]
-        half = regs["PERIOD"] // 2
-        settled = (rail.state == RAIL_RUN and cycle - rail.state_cycle >= half
-                   and cycle - rail.last_commit >= half)
-        if not settled or not (ctrl >> 24) & 1 or count == 0:
-            rail.above = rail.below = 0
-            return
-
-        level = regs["PHASE_LEVEL"]
-        add_level = level & 0xFFFF
-        shed_level = level >> 16
-        debounce = max((ctrl >> 8) & 0xFF, 1)
-        phase_max = max((ctrl >> 4) & 0xF, 1)
-        phase_min = min(max(ctrl & 0xF, 1), phase_max)
-        above = current > count * add_level
-        below = not above and current < (count - 1) * shed_level
-        rail.above = rail.above + 1 if above else 0
-        rail.below = rail.below + 1 if below else 0
-        if rail.above >= debounce and count < phase_max and self.healthy_assigned(index) > count:
-            rail.count_expect = (1, count, cycle)
-        elif rail.below >= debounce and count > phase_min:
-            rail.count_expect = (-1, count, cycle)
+        low, high = rail.count.at(cycle)
+        if rail.state in (RAIL_SOFT_START, RAIL_RUN) and not low <= count <= high:
+            self.check.ok(False, f"N @{cycle} rail {index}: active count {count}, model {low}..{high}")
 
     def finish(self, end):
         """Samples still in flight at a reset or at the end of the trace are dropped."""
@@ -1109,31 +1829,39 @@ class TraceModel:
     # Replay
 
     def replay(self, lines):
-        raw = [deque(maxlen=8) for _ in range(self.num_rails)]
         for number, line in enumerate(lines, 1):
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
             kind = fields[0]
-            values = [int(text, 0) for text in fields[1:]]
-            cycle = values[0]
-            self.advance(cycle)
+            try:
+                cycle = int(fields[1])
+                if cycle > self.last_cycle:
+                    self.advance(cycle)
+                self.now = cycle
+                if kind == "A":
+                    self.current_sample(cycle, int(fields[2]), int(fields[3]))
+                    continue
+                values = [int(text, 0) for text in fields[1:]]
+            except (IndexError, ValueError):
+                self.check.ok(False, f"line {number}: cannot read '{line.strip()}'")
+                continue
             if kind == "X":
+                self.advance(cycle + 1)
                 self.finish(cycle)
                 self.reset(cycle)
-                raw = [deque(maxlen=8) for _ in range(self.num_rails)]
             elif kind == "W":
                 self.apb_write(*values)
             elif kind == "R":
                 self.apb_read(*values)
+            elif kind == "Q":
+                self.rails[values[1]].requests.append(cycle)
             elif kind == "V":
-                raw[values[1]].append((cycle, values[2]))
+                self.later(cycle, self.voltage_strobe, values[1], values[2])
             elif kind == "E":
-                _, index, value, target = values
-                codes = [code for c, code in raw[index] if c == cycle - SENSE_CYCLES]
-                self.sample(cycle, index, value, target, codes)
+                self.rails[values[1]].trimmed[cycle] = (values[2], values[3])
             elif kind == "I":
-                self.rail_current(cycle, values[1], values[2])
+                self.rails[values[1]].traced_current[cycle] = to_signed(values[2], RAIL_CUR_W)
             elif kind == "D":
                 self.duty(cycle, values[1], values[2])
             elif kind == "C":
@@ -1141,14 +1869,18 @@ class TraceModel:
             elif kind == "S":
                 self.state_change(cycle, values[1], values[2])
             elif kind == "N":
-                self.count_change(cycle, values[1], values[2])
+                self.count_line(cycle, values[1], values[2])
             elif kind == "P":
                 self.pwm_event(cycle, *values[1:])
             elif kind == "G":
                 self.stage_fault_event(cycle, values[1], values[2])
             else:
                 self.check.ok(False, f"line {number}: unknown event {kind}")
+        # Nothing is traced after the end, so silence and late isolations there are not judged
         end = self.last_cycle
+        self.timeout_floor = NEVER
+        self.expect_isolation = {p: due for p, due in self.expect_isolation.items() if due[1] <= end}
+        self.member_due = {p: due for p, due in self.member_due.items() if due[0] <= end}
         self.advance(end + 100)
         self.finish(end)
         return self.check

@@ -11,18 +11,21 @@ failed=0
 python3 "$model/test_model.py" || failed=1
 python3 "$model/float_ref.py" || failed=1
 
-# Generated files must match their generators
-python3 "$model/design_coefficients.py" "$scratch/coef_default.txt"
-if cmp -s "$scratch/coef_default.txt" "$cases/coef_default.txt"; then
-  echo "coef_default.txt up to date"
-else
-  echo "coef_default.txt differs from design_coefficients.py"
-  failed=1
-fi
+# Generated files must match their generators. The coefficient sets come first, because the
+# recorded sequences are written with the committed coef_default.txt.
+python3 "$model/design_coefficients.py" --out "$scratch" > /dev/null || failed=1
+for file in "$cases"/coef_*.txt; do
+  name=$(basename "$file")
+  if ! cmp -s "$file" "$scratch/$name"; then
+    echo "$name differs from design_coefficients.py"
+    failed=1
+  fi
+done
 cp "$cases/coef_default.txt" "$scratch/"
-python3 "$model/gen_cases.py" --out "$scratch" > /dev/null
+python3 "$model/gen_cases.py" --out "$scratch" > /dev/null || failed=1
 for file in "$cases"/*.txt; do
   name=$(basename "$file")
+  case "$name" in coef_*) continue ;; esac
   if ! cmp -s "$file" "$scratch/$name"; then
     echo "$name differs from gen_cases.py"
     failed=1

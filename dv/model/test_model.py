@@ -5,8 +5,8 @@ import sys
 
 sys.dont_write_bytecode = True
 
-from nvr_model import (CompConfig, CompensatorRail, TraceModel, round20, sat, trim_voltage,
-                       ontime_of)
+from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, TraceModel, normalize, ontime_of, round20,
+                       sat, trim_voltage)
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -72,12 +72,20 @@ def test_clamps_and_boost():
     expect(rail.outputs[0] == result.history, "boost stays out of the history")
 
 
+COEFS = [3293554, -3231763, -3293264, 3232053, 2508210, -1935801, 476167]
+STEP_SMALL = 150
+
+
+def requests(start, periods, period=600, step=STEP_SMALL, count=4):
+    """Voltage requests of rail 0, one cycle after each sample event."""
+    return [f"Q {start + n * period + k * step + 1} 0" for n in range(periods) for k in range(count)]
+
+
 def synthetic_trace(corrupt=None):
-    """A small rail-0 run written the way the top-level testbench logs it."""
-    coefs = [3293554, -3231763, -3293264, 3232053, 2508210, -1935801, 476167]
+    """A small-build rail-0 run written the way the top-level testbench logs it."""
     lines = []
     cycle = 10
-    for index, coef in enumerate(coefs):
+    for index, coef in enumerate(COEFS):
         lines.append(f"W {cycle} 0x{0x440 + 4 * index:03x} 0x{coef & 0xFFFFFF:x} 15 0")
         cycle += 3
     lines.append(f"W {cycle} 0x400 0x1 15 1")
@@ -87,6 +95,8 @@ def synthetic_trace(corrupt=None):
     lines.append(f"W {cycle} 0x118 0x40000000 15 0")
     cycle += 3
     lines.append(f"W {cycle} 0x10c 0x640 15 0")
+    cycle += 3
+    lines.append(f"W {cycle} 0x01c 0x0 15 0")
     cycle += 3
     lines.append(f"W {cycle} 0x100 0x100 2 0")
     lines.append(f"C {cycle + 1} 0")
@@ -101,33 +111,37 @@ def synthetic_trace(corrupt=None):
     cycle += 1
     lines.append(f"S {cycle} 0 1")
     start = cycle
+    lines += requests(start, 4)
+    lines += [f"P {start} {phase} 0 0 1" for phase in range(4)]
 
+    # Four active phases, so the error is scaled by G(4) = 12288
     rail = CompensatorRail()
     cfg = CompConfig(dmin=0, dmax=0x4000, period=600)
     for number in range(40):
         strobe = start + 20 + 50 * number
-        target = 1600
         raw = 1600 + (number * 7) % 11 - 5
+        target = raw if number == 0 else 1600
         lines.append(f"V {strobe} 0 {raw}")
         lines.append(f"E {strobe + 4} 0 {raw} {target}")
-        result = rail.step(target - raw, coefs, cfg)
+        result = rail.step(target - raw, COEFS, cfg, 4)
         duty = result.duty
         if number == corrupt:
             duty ^= 1
-        lines.append(f"D {strobe + 19} 0 {duty}")
+        entry = strobe + 4
+        lines.append(f"D {entry + (13 if entry % 2 == 0 else 14)} 0 {duty}")
+    lines.append(f"S {start + 30} 0 2")
 
     # Phase 0 pulses with the width of the latest on-time, then a stage fault
-    lines.append(f"P {start + 2} 0 0 1 1")
     for number in range(1, 3):
         rise = start + 600 * number + 300
         duty = [int(line.split()[3]) for line in lines if line.startswith("D ")
                 and int(line.split()[1]) < rise - 600][-1]
         width = max((duty * 600 >> 12) >> 4, 16)
-        lines.append(f"P {rise - 8} 0 0 0 1")
         lines.append(f"P {rise} 0 1 0 1")
         lines.append(f"P {rise + width} 0 0 0 1")
         lines.append(f"P {rise + width + 8} 0 0 1 1")
-    fault = start + 1900
+        lines.append(f"P {rise + 600 - 8} 0 0 0 1")
+    fault = start + 2150
     lines.append(f"G {fault} 0 1")
     lines.append(f"P {fault + 3} 0 0 0 0")
     lines.sort(key=lambda text: int(text.split()[1]))
@@ -135,44 +149,52 @@ def synthetic_trace(corrupt=None):
 
 
 def test_replay():
-    model = TraceModel(2, 12)
-    check = model.replay(synthetic_trace())
+    check = TraceModel(1, 4).replay(synthetic_trace())
     for message in check.messages:
         print(f"FAIL replay: {message}")
     expect(check.failed == 0 and check.passed > 40, "clean trace passes")
 
-    model = TraceModel(2, 12)
-    check = model.replay(synthetic_trace(corrupt=7))
+    check = TraceModel(1, 4).replay(synthetic_trace(corrupt=7))
     expect(check.failed >= 1, "one flipped duty bit is found")
 
-    model = TraceModel(2, 12)
     lines = synthetic_trace()
     lines = [line.replace("0x400 0x1 15 1", "0x400 0x1 15 0") for line in lines]
-    check = model.replay(lines)
+    check = TraceModel(1, 4).replay(lines)
     expect(check.failed >= 1, "an accepted write to the active bank is found")
 
-    model = TraceModel(2, 12)
     lines = [line for line in synthetic_trace() if not line.endswith(" 0 0 0 0")]
-    check = model.replay(lines)
+    check = TraceModel(1, 4).replay(lines)
     expect(check.failed >= 1, "a phase still driving after a stage fault is found")
+
+    lines = [line for line in synthetic_trace() if line != f"Q {synthetic_start() + 151} 0"]
+    check = TraceModel(1, 4).replay(lines)
+    expect(check.failed >= 1, "a missing voltage request is found")
+
+
+def synthetic_start():
+    return int(next(line for line in synthetic_trace() if line.startswith("S ")).split()[1])
 
 
 def test_hold():
     """Held and replaced samples, with the overrun read-back."""
-    coefs = [3293554, -3231763, -3293264, 3232053, 2508210, -1935801, 476167]
     lines = ["W 10 0x100 0x1 1 0", "S 11 0 1"]
-    for index, coef in enumerate(coefs):
+    for index, coef in enumerate(COEFS):
         lines.append(f"W {2 + index} 0x{0x440 + 4 * index:03x} 0x{coef & 0xFFFFFF:x} 15 0")
     lines += ["W 8 0x10c 0x640 15 0", "W 9 0x13c 0x1 15 0", "W 9 0x100 0x100 2 0", "C 10 0"]
     rail = CompensatorRail()
     cfg = CompConfig()
+
+    # 100 starts in its own slot and keeps the rail busy to 114, 103 waits for 115 and keeps it
+    # busy to 130 from another slot, 203 is held for 215 and replaced by 206. A duty is traced 13
+    # cycles after a start in an even cycle (rail 0's own) and 14 after one in an odd cycle.
     kept = [(100, 1590), (103, 1585), (200, 1603), (206, 1597)]
     for cycle, value in [(100, 1590), (103, 1585), (200, 1603), (203, 1591), (206, 1597)]:
         lines.append(f"V {cycle - 4} 0 {value}")
-        lines.append(f"E {cycle} 0 {value} 1600")
-    for number, (cycle, value) in enumerate(kept):
-        duty = rail.step(1600 - value, coefs, cfg).duty
-        lines.append(f"D {cycle + 15 + (15 if number % 2 else 0)} 0 {duty}")
+        lines.append(f"E {cycle} 0 {value} {1590 if cycle == 100 else 1600}")
+    for start, (cycle, value) in zip((100, 115, 200, 215), kept):
+        target = 1590 if cycle == 100 else 1600
+        duty = rail.step(target - value, COEFS, cfg).duty
+        lines.append(f"D {start + 13 + start % 2} 0 {duty}")
     lines.append("R 400 0x15c 0x1 0")
     lines.sort(key=lambda text: int(text.split()[1]))
     check = TraceModel(2, 12).replay(lines)
@@ -209,26 +231,75 @@ def test_registers():
     expect(failures(share + ["R 20 0x818 0xfe0 0"]) == 1, "trim beyond BOUND is found")
 
 
-def running_rail(phase_ctrl, count):
-    """Rail 0 in run with AUTO add and shed and a given active count."""
-    return [f"W 10 0x130 0x{phase_ctrl:x} 15 0", "W 13 0x134 0x006403e8 15 0", "W 16 0x100 0x101 3 0",
-            "C 17 0", "S 17 0 1", f"N 17 0 {count}", "S 500 0 2"]
+def pulsed_rail(codes, phase_ctrl=0x010404C0, level=0x006403E8, run=True, shed_from=None, extra=(), width=40,
+                ripple=0, dead=None):
+    """Small-build rail 0 with every phase pulsing once a period at a current code per period.
+
+    ITRIM is left at zero offset and unity gain, so each period average equals its code and the
+    rail current of a boundary is the sum over the phases that finished a period before it.
+    """
+    lines = [f"W 10 0x130 0x{phase_ctrl:x} 15 0", f"W 11 0x134 0x{level:x} 15 0", "W 12 0x01c 0x0 15 0",
+             "W 16 0x100 0x101 3 0", "C 17 0", "S 17 0 1"] + list(extra)
+    start = 17
+    lines += requests(start, len(codes))
+    lines += [f"P {start} {phase} 0 0 1" for phase in range(4)]
+    if run:
+        lines.append("S 100 0 2")
+    for number, code in enumerate(codes):
+        for phase in range(4):
+            base = start + number * 600 + phase * STEP_SMALL
+            if shed_from is not None and phase == 3 and base >= shed_from:
+                if base - 600 < shed_from:
+                    lines.append(f"P {base} 3 0 0 0")
+                continue
+            lines.append(f"P {base + 280} {phase} 1 0 1")
+            lines.append(f"P {base + 280 + width} {phase} 0 0 1")
+        for cycle in range(start + number * 600 + 5, start + (number + 1) * 600 + 5, 10):
+            for phase in range(4):
+                since_fall = (cycle - start - phase * STEP_SMALL - 280 - width) % 600
+                lifted = ripple if since_fall < 20 and phase != dead else 0
+                lines.append(f"A {cycle} {phase} {code + lifted}")
+    lines.sort(key=lambda text: int(text.split()[1]))
+    return lines
 
 
 def test_phase_rule():
-    currents = [f"I {1200 + 600 * k} 0 -5" for k in range(4)]
-    expect(failures(running_rail(0x010401C0, 1) + currents) == 0, "PHASE_MIN 0 acts as 1")
-    expect(failures(running_rail(0x010401C0, 2) + currents) >= 1, "missing shed is found")
-    shed = running_rail(0x010401C0, 2) + currents[:1] + ["N 1210 0 1"] + currents[1:]
-    expect(failures(shed) == 0, "shed at the next boundary")
-    manual = running_rail(0x000401C0, 2) + ["W 1000 0x130 0x010401c0 15 0"] + currents
-    expect(failures(manual) == 0, "AUTO written but not committed")
-    soft = running_rail(0x010401C0, 2)[:-1] + currents
-    expect(failures(soft) == 0, "no shed in soft start")
+    # DEBOUNCE 4 boundaries below (N - 1) * SHED_LEVEL, judged on the model's own rail current
+    low = [5] * 8
+    expect(failures(pulsed_rail(low, shed_from=2900), 1, 4) == 0, "shed after the debounce, phase 3 goes off")
+    expect(failures(pulsed_rail(low), 1, 4) >= 1, "missing shed is found")
+    expect(failures(pulsed_rail(low, shed_from=1300), 1, 4) >= 1, "early shed is found")
+    manual = pulsed_rail(low, phase_ctrl=0x000404C0, extra=["W 1000 0x130 0x010404c0 15 0"])
+    expect(failures(manual, 1, 4) == 0, "AUTO written but not committed")
+    expect(failures(pulsed_rail(low, run=False), 1, 4) == 0, "no shed in soft start")
+    high = [120] * 8
+    expect(failures(pulsed_rail(high), 1, 4) == 0, "no shed above the shed level")
+    telemetry = pulsed_rail([25] * 4) + ["R 2000 0x154 0x000000ec 0"]
+    expect(failures(sorted(telemetry, key=lambda text: int(text.split()[1])), 1, 4) == 0,
+           "rail current in TELEM_I from the samples")
+    telemetry[-1] = "R 2000 0x154 0x000000f0 0"
+    expect(failures(sorted(telemetry, key=lambda text: int(text.split()[1])), 1, 4) >= 1, "wrong TELEM_I is found")
+    current = pulsed_rail([25] * 3) + ["R 1500 0x810 0x19 0"]
+    expect(failures(sorted(current, key=lambda text: int(text.split()[1])), 1, 4) == 0, "phase CURRENT")
+
+
+def test_dead_phase():
+    # Phase 1 shows no ripple. Its first peak is strobed at 492 (fall at 487), so it must be off
+    # from 495, with a dead-phase record.
+    extra = ["W 13 0x020 0x00010005 15 0"]
+    lines = pulsed_rail([40] * 3, ripple=10, dead=1, extra=extra)
+    lines = [line for line in lines if not (line.startswith("P ") and line.split()[2] == "1"
+                                            and int(line.split()[1]) > 490)]
+    good = sorted(lines + ["P 495 1 0 0 0", "R 600 0x024 0x82010000 0"], key=lambda text: int(text.split()[1]))
+    expect(failures(good, 1, 4) == 0, "dead phase isolated 3 cycles after its peak")
+    late = sorted(lines + ["P 496 1 0 0 0"], key=lambda text: int(text.split()[1]))
+    expect(failures(late, 1, 4) >= 1, "a late isolation is found")
+    healthy = pulsed_rail([40] * 3, ripple=10, extra=extra)
+    expect(failures(healthy, 1, 4) == 0, "phases with ripple stay on")
 
 
 def test_trace_ends():
-    lines = ["W 10 0x100 0x101 3 0", "C 11 0", "S 11 0 1", "V 100 0 1600", "E 104 0 1600 0", "D 119 0 0",
+    lines = ["W 10 0x100 0x101 3 0", "C 11 0", "S 11 0 1", "V 100 0 1600", "E 104 0 1600 1600", "D 117 0 0",
              "V 200 0 1600", "E 204 0 1600 0"]
     expect(failures(lines + ["R 230 0x000 0x4e565200 0"]) == 0, "sample in flight at the end")
     expect(failures(lines + ["R 260 0x000 0x4e565200 0"]) == 1, "sample without duty is found")
@@ -236,11 +307,25 @@ def test_trace_ends():
 
 
 def test_droop_timing():
-    lines = ["W 5 0x440 0x100000 15 0", "W 6 0x13c 0x1 15 0", "W 8 0x114 0x8000 15 0",
-             "W 11 0x10c 0x640 15 0", "W 16 0x100 0x101 3 0", "C 17 0", "S 17 0 1", "I 100 0 100",
-             "V 99 0 1500", "E 103 0 1500 1600", "V 200 0 1500", "E 204 0 1500 1600"]
-    expect(failures(lines + ["D 118 0 400", "D 219 0 200"]) == 0, "droop from 4 cycles after the current")
-    expect(failures(lines + ["D 118 0 200", "D 219 0 200"]) == 1, "early droop is found")
+    # b0 of 1.0 with N = 4 gives a duty of 12 e. The first boundary at 617 sums phases 0 and 1
+    # (25 each), because the peak of phase 2 is strobed at 615 and its average is not written
+    # yet, so R_LL 0.5 gives D = 25 from hand-overs 8 cycles after the boundary.
+    extra = ["W 5 0x440 0x100000 15 0", "W 6 0x13c 0x1 15 0", "W 8 0x114 0x8000 15 0", "W 9 0x10c 0x640 15 0",
+             "V 50 0 1500", "E 54 0 1500 1500", "D 67 0 0"]
+    lines = pulsed_rail([25] * 2, run=False, extra=extra, width=16)
+    samples = ["V 620 0 1500", "E 624 0 1500 1600", "V 621 0 1500", "E 625 0 1500 1600"]
+    good = lines + samples + ["D 637 0 1200", "D 653 0 900"]
+    expect(failures(sorted(good, key=lambda text: int(text.split()[1])), 1, 4) == 0,
+           "droop from 4 cycles after the rail current")
+    early = lines + samples + ["D 637 0 900", "D 653 0 900"]
+    expect(failures(sorted(early, key=lambda text: int(text.split()[1])), 1, 4) == 1, "early droop is found")
+
+
+def test_normalization():
+    expect(normalize(100, 12) == 100 and normalize(-7, 12) == -7, "N = 12 leaves the error")
+    expect(normalize(100, 4) == 300 and normalize(100, 0) == 1200, "N = 4 triples, N = 0 acts as 1")
+    expect(normalize(20000, 1) == 32767 and normalize(-20000, 2) == -32768, "normalized error saturates")
+    expect(list(GAIN_TABLE) == [round(4096 * 12 / n) for n in range(1, 13)], "gain table")
 
 
 def main():
@@ -253,6 +338,8 @@ def main():
     test_phase_rule()
     test_trace_ends()
     test_droop_timing()
+    test_normalization()
+    test_dead_phase()
     print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed")
     return 1 if RESULTS["failed"] else 0
 

@@ -16,6 +16,7 @@ module nvr_tb_trace
   input  logic                                   i_pready,
   input  logic                                   i_pslverr,
   input  logic [31:0]                            i_prdata,
+  input  logic [NUM_RAILS-1:0]                   i_vadc_start,
   input  logic [NUM_RAILS-1:0]                   i_vadc_valid,
   input  logic [NUM_RAILS-1:0][VCODE_W-1:0]      i_vadc_data,
   input  logic [NUM_RAILS-1:0]                   i_vsample_valid,
@@ -28,6 +29,8 @@ module nvr_tb_trace
   input  logic [NUM_RAILS-1:0]                   i_commit,
   input  logic [NUM_RAILS-1:0][2:0]              i_rail_state,
   input  logic [NUM_RAILS-1:0][COUNT_W-1:0]      i_active_count,
+  input  logic [NUM_PHASES-1:0]                  i_iadc_valid,
+  input  logic [NUM_PHASES-1:0][ICODE_W-1:0]     i_iadc_data,
   input  logic [NUM_PHASES-1:0]                  i_pwm_high,
   input  logic [NUM_PHASES-1:0]                  i_pwm_low,
   input  logic [NUM_PHASES-1:0]                  i_stage_en,
@@ -82,6 +85,7 @@ module nvr_tb_trace
 
         // Rail events
         for (int r = 0; r < NUM_RAILS; r++) begin
+          if (i_vadc_start[r]) $fdisplay(fd, "Q %0d %0d", cycle, r);
           if (i_vadc_valid[r]) $fdisplay(fd, "V %0d %0d %0d", cycle, r, i_vadc_data[r]);
           if (i_vsample_valid[r]) $fdisplay(fd, "E %0d %0d %0d %0d", cycle, r, i_vsample[r], i_target[r]);
           if (i_rail_current_valid[r]) begin
@@ -100,6 +104,7 @@ module nvr_tb_trace
           if (i_pwm_high[p] != high_q[p] || i_pwm_low[p] != low_q[p] || i_stage_en[p] != enable_q[p])
             $fdisplay(fd, "P %0d %0d %0d %0d %0d", cycle, p, i_pwm_high[p], i_pwm_low[p], i_stage_en[p]);
           if (i_stage_fault[p] != fault_q[p]) $fdisplay(fd, "G %0d %0d %0d", cycle, p, i_stage_fault[p]);
+          if (i_iadc_valid[p]) $fdisplay(fd, "A %0d %0d %0d", cycle, p, i_iadc_data[p]);
         end
       end
       state_q = i_rail_state;
