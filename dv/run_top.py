@@ -16,6 +16,10 @@ CASES = DV / "tests" / "cases"
 COEF_FILE = CASES / "coef_default.txt"
 SEED = 1
 
+# Line, branch and cover-point counts, switched on by --coverage
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+coverage = False
+
 BUILDS = {
     "large": (2, 12),
     "small": (1, 4),
@@ -53,9 +57,9 @@ TESTS = [
     Test("apb_back_to_back", ("large", "small"), model=True),
     Test("reset_alone", ("large", "small"), model=True),
     Test("reset_mid_traffic", ("large", "small"), model=True),
-    Test("sharing_400k", max_cycles=2_500_000),
-    Test("sharing_1m", ("large", "small")),
-    Test("sharing_2m"),
+    Test("sharing_400k", model=True, max_cycles=2_500_000),
+    Test("sharing_1m", ("large", "small"), model=True),
+    Test("sharing_2m", model=True),
     Test("shedding_ramp", model=True),
     Test("shed_during_slew", model=True),
     Test("phase_loss_stage_fault", model=True),
@@ -75,30 +79,55 @@ TESTS = [
     Test("random_registers_seed2", model=True, bench="random_registers", plusargs=["+SEED=2"]),
     Test("random_loads_seed1", ("large", "small"), model=True, bench="random_loads", plusargs=["+SEED=1"]),
     Test("random_loads_seed2", ("large", "small"), model=True, bench="random_loads", plusargs=["+SEED=2"]),
-    Test("overcurrent_cycle_by_cycle"),
+    Test("random_registers_seed3", ("large", "small"), model=True, bench="random_registers", plusargs=["+SEED=3"]),
+    Test("random_registers_seed4", ("large", "small"), model=True, bench="random_registers", plusargs=["+SEED=4"]),
+    Test("random_loads_seed3", ("large", "small"), model=True, bench="random_loads", plusargs=["+SEED=3"]),
+    Test("random_loads_seed4", ("large", "small"), model=True, bench="random_loads", plusargs=["+SEED=4"]),
+    Test("overcurrent_cycle_by_cycle", model=True),
     Test("vadc_timeout_hiccup", model=True),
+    Test("uv_count_consecutive", ("small",), model=True),
+    Test("window_narrow_after_commit", ("small",), model=True),
     Test("vadc_timeout_latch", model=True),
     Test("hiccup_restart_recovers", model=True,
-         known="a soft start into a charged output drives the duty up on cleared history and trips OV again"),
-    Test("iadc_timeout_hiccup"),
-    Test("iadc_timeout_latch"),
+         known="the restart no longer trips OV, but with 20 A drawn the output is near 0.74 V when the rail "
+               "enters run, below the test's window of 1500 codes"),
+    Test("iadc_timeout_hiccup", model=True),
+    Test("iadc_timeout_latch", model=True),
     Test("irq_events", ("large", "small"), model=True),
     Test("irq_clear_meets_event", ("large", "small"), model=True),
     Test("telemetry", ("large", "small"), model=True),
     Test("droop_and_boost", model=True),
-    Test("temperature_weighting"),
-    Test("iadc_clipped_averages_held", model=True,
-         known="clipping that ends on every phase in one cycle isolates healthy phases as dead, because each "
-               "pending decision meets another phase's unclipped capture"),
+    Test("temperature_weighting", model=True),
+    Test("iadc_clipped_averages_held", model=True),
     Test("shed_and_phase_loss_four", ("small",), model=True),
     Test("freq_change_one_pulse_per_period", ("large", "small"), model=True),
     Test("reset_mid_hiccup_and_commit", ("large", "small"), model=True),
     Test("shed_12_to_3_then_load_step", model=True,
-         known="after shedding to three phases a 50 to 140 A step inside the add debounce pulls the rail "
-               "below UV, because the loop gain falls with N and the coefficients are set for twelve phases"),
-    Test("sharing_phase_counts"),
+         known="the rail now stays in its window, but the 140 A step ends with 6 active phases where the "
+               "test expects the 5 that the steady current calls for"),
+    Test("sharing_phase_counts", model=True),
     Test("min_duty_2mhz_no_false_dead", model=True),
     Test("dead_phase_points_of_period", model=True),
+    Test("prebias_start_30", ("large", "small"), model=True),
+    Test("prebias_start_90", ("large", "small"), model=True),
+    Test("prebias_above_target", ("large", "small"), model=True),
+    Test("prebias_above_ov", ("large", "small"), model=True),
+    Test("prebias_hiccup_restart", ("large", "small"), model=True),
+    Test("iadc_clip_recovery", ("large", "small"), model=True),
+    Test("ov_crowbar_vadc_silent_hiccup", ("large", "small"), model=True),
+    Test("ov_crowbar_vadc_silent_latch", ("large", "small"), model=True),
+    Test("shed_then_full_load_400k", ("large", "small"), model=True, max_cycles=2_500_000,
+         known="at P = 1500 with twelve phases and 120 A the output is at 0 V 40,000 cycles after the "
+               "rail entered run, cause not found yet"),
+    Test("shed_then_full_load_2m", ("large", "small"), model=True,
+         known="at P = 300 the step from 120 A to 480 A on three phases takes the output to 0.650 V, "
+               "below UV, and one re-interleaving gap of 499 counts exceeds the monitor's 3P/2"),
+    Test("fast_add_and_hold", ("large", "small"), model=True),
+    Test("sized_add", ("large", "small"), model=True),
+    Test("cover_skip_modes", model=True),
+    Test("cover_commit_during_swap", model=True),
+    Test("cover_shed_and_isolate", model=True, max_cycles=2_500_000),
+    Test("cover_swap_under_load", model=True),
 ]
 
 
@@ -128,19 +157,30 @@ def sources():
     return packages + design + bench
 
 
-def build(build_dir, name, jobs):
+def memory_jobs():
+    """C++ compile jobs that fit in memory. One job of the large testbench takes up to 5 GiB."""
+    try:
+        pages = os.sysconf("SC_PHYS_PAGES") * os.sysconf("SC_PAGE_SIZE")
+    except (ValueError, OSError):
+        return 1
+    return max(1, pages // (5 << 30))
+
+
+def build(build_dir, name, jobs, cxx_opt="-O1"):
     rails, phases = BUILDS[name]
-    obj = build_dir / name
+    obj = build_dir / (f"{name}_coverage" if coverage else name)
     obj.mkdir(parents=True, exist_ok=True)
+    # Registers without a reset start from random values in every run
     command = [
         "verilator", "--binary", "--timing", "--assert", "-O2",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "--x-initial", "unique", "--x-assign", "unique",
         f"-GNUM_RAILS={rails}", f"-GNUM_PHASES={phases}",
         "--top-module", "nvr_tb", "-Mdir", str(obj), "-o", "nvr_tb",
-        "--output-split", "20000", "-j", str(jobs),
-        "-CFLAGS", "-O1",
+        "--output-split", "20000", "--output-groups", "24", "-j", str(jobs),
+        "-CFLAGS", cxx_opt,
         f"-I{ROOT / 'rtl'}", f"-I{DV / 'tb'}", f"-I{DV / 'tests'}", "-y", str(ROOT / "rtl"),
-    ] + [str(p) for p in sources()]
+    ] + (COVERAGE_FLAGS if coverage else []) + [str(p) for p in sources()]
     log = obj / "build.log"
     with open(log, "w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
@@ -149,6 +189,14 @@ def build(build_dir, name, jobs):
         print(log.read_text()[-3000:])
         return None
     return obj / "nvr_tb"
+
+
+def test_seed(test):
+    """The seed a test draws from, which also seeds the random initial state."""
+    for plusarg in test.plusargs:
+        if plusarg.startswith("+SEED="):
+            return int(plusarg.split("=", 1)[1])
+    return SEED
 
 
 def run_one(binary, build_dir, build_name, test):
@@ -160,8 +208,11 @@ def run_one(binary, build_dir, build_name, test):
     log = out / f"{tag}.log"
     command = [
         str(binary), f"+TEST={test.bench or test.name}", f"+TRACE={trace}", f"+COEF={COEF_FILE}",
-        f"+CASES={CASES}", f"+MAX_CYCLES={test.max_cycles}", f"+verilator+seed+{SEED}",
+        f"+CASES={CASES}", f"+MAX_CYCLES={test.max_cycles}",
+        "+verilator+rand+reset+2", f"+verilator+seed+{test_seed(test)}",
     ] + test.plusargs
+    if coverage:
+        command.append(f"+verilator+coverage+file+{out / (tag + '.coverage.dat')}")
     with open(log, "w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=out)
     text = log.read_text()
@@ -208,6 +259,9 @@ def run_pair(build_dir, build_name, test):
     end = min(busy_end, idle_end)
     busy = [line for cycle, line in busy if cycle <= end]
     idle = [line for cycle, line in idle if cycle <= end]
+    # Two runs that stopped early would agree on nothing at all
+    if not busy:
+        return tag, False, [f"no rail-0 lines to compare up to cycle {end}"]
     if busy == idle:
         return tag, True, [f"{len(busy)} rail-0 lines identical up to cycle {end}"]
     for index, (first, second) in enumerate(zip(busy, idle)):
@@ -223,7 +277,11 @@ def main():
     parser.add_argument("filter", nargs="*", help="shell patterns on test names")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 4)
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--coverage", action="store_true", help="build with coverage, one .coverage.dat per run")
+    parser.add_argument("--cxx-opt", default="-O1", help="C++ optimization of the testbench build")
     args = parser.parse_intermixed_args()
+    global coverage
+    coverage = args.coverage
 
     builds = args.build or list(BUILDS)
     selected = [t for t in TESTS if not args.filter or any(fnmatch.fnmatch(t.name, f) for f in args.filter)]
@@ -249,9 +307,9 @@ def main():
 
     # Both testbenches compile at once, because the build takes longer than the tests
     needed = [name for name in builds if any(name in t.builds for t in selected)]
-    share = max(1, args.jobs // max(1, len(needed)))
+    share = max(1, min(args.jobs, memory_jobs()) // max(1, len(needed)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(needed))) as pool:
-        binaries = dict(zip(needed, pool.map(lambda name: build(args.build_dir.resolve(), name, share), needed)))
+        binaries = dict(zip(needed, pool.map(lambda name: build(args.build_dir.resolve(), name, share, args.cxx_opt), needed)))
 
     for build_name in needed:
         tests = [t for t in selected if build_name in t.builds]

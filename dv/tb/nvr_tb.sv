@@ -10,7 +10,7 @@ module nvr_tb
 ) ();
 
   localparam int HALF_PERIOD = 833;
-  localparam int RAIL_WORDS = 26;
+  localparam int RAIL_WORDS = 27;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -73,8 +73,9 @@ module nvr_tb
     .o_duty       (duty)
   );
 
-  // Phase-to-rail map as programmed
+  // Phase map as programmed
   logic [NUM_PHASES-1:0] map_rail = '0;
+  logic [NUM_PHASES-1:0] map_assign = '1;
 
   // Plant and ADC models
   nvr_tb_plant #(
@@ -153,9 +154,13 @@ module nvr_tb
     );
   end
 
-  // Register mirror, shadow and active copies of each rail block
+  // Register mirror, shadow and active copies of each rail block. A commit of a rail that is on
+  // moves at a boundary the testbench does not see exactly, so the shadow of the request is kept
+  // aside and the monitors accept both copies until STATUS shows the commit done.
   int shadow[NUM_RAILS][RAIL_WORDS];
   int active[NUM_RAILS][RAIL_WORDS];
+  int requested[NUM_RAILS][RAIL_WORDS];
+  logic commit_open[NUM_RAILS];
 
   function automatic int reset_word(input int index);
     case (index)
@@ -177,55 +182,82 @@ module nvr_tb
       for (int k = 0; k < RAIL_WORDS; k++) begin
         shadow[r][k] = reset_word(k);
         active[r][k] = reset_word(k);
+        requested[r][k] = reset_word(k);
       end
+      commit_open[r] = 1'b0;
     end
     map_rail = '0;
+    map_assign = NUM_PHASES'((1 << NUM_PHASES) - 1);
   endfunction
 
-  always @(posedge clk) begin
+  function automatic logic rail_enabled(input int rail);
+    return active[rail][RREG_CTRL/4][CTRL_EN_BIT];
+  endfunction
+
+  // Smallest period and dead time that may be in force
+  int mon_period_min[NUM_RAILS];
+  int mon_dead[NUM_RAILS];
+
+  always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      if (rst_n && dut.commit[r]) active[r] = shadow[r];
+      int period;
+      int dead;
+      period = active[r][RREG_PERIOD/4] & 32'h7FF;
+      dead = (active[r][RREG_PWM_TIMING/4] >> 16) & 32'h3F;
+      if (commit_open[r]) begin
+        if ((requested[r][RREG_PERIOD/4] & 32'h7FF) < period) period = requested[r][RREG_PERIOD/4] & 32'h7FF;
+        if (((requested[r][RREG_PWM_TIMING/4] >> 16) & 32'h3F) < dead) dead = (requested[r][RREG_PWM_TIMING/4] >> 16) & 32'h3F;
+      end
+      mon_period_min[r] = period;
+      mon_dead[r] = dead;
     end
   end
 
-  // Active settings seen by the monitors
-  int mon_period[NUM_RAILS];
-  int mon_dead[NUM_RAILS];
-  int mon_min_on[NUM_RAILS];
-  int mon_min_off[NUM_RAILS];
-  int mon_skip[NUM_RAILS];
-  int mon_bound[NUM_RAILS];
+  // Sample grid seen at the ports. The first request after EN is set belongs to the boundary
+  // (master count 0) and so does every S-th request after it. A request comes one cycle after
+  // its sample event, so grid_count is the master count of the cycle that has just ended.
+  logic grid_boundary[NUM_RAILS] = '{default: 1'b0};
+  int grid_count[NUM_RAILS] = '{default: -1};
+  int grid_index[NUM_RAILS] = '{default: 0};
 
-  // New settings count from the commit cycle itself
-  always_comb begin
+  function automatic int assigned_count(input int rail);
+    int count;
+    count = 0;
+    for (int p = 0; p < NUM_PHASES; p++) if (map_assign[p] && (NUM_RAILS == 1 || int'(map_rail[p]) == rail)) count++;
+    return count;
+  endfunction
+
+  // Updated on the falling edge so that the tests read a settled value at the rising edge
+  always @(negedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      int timing;
-      int share;
-      timing = dut.commit[r] ? shadow[r][RREG_PWM_TIMING/4] : active[r][RREG_PWM_TIMING/4];
-      share = dut.commit[r] ? shadow[r][RREG_SHARE/4] : active[r][RREG_SHARE/4];
-      mon_period[r] = (dut.commit[r] ? shadow[r][RREG_PERIOD/4] : active[r][RREG_PERIOD/4]) & 32'h7FF;
-      mon_min_on[r] = timing & 32'hFF;
-      mon_min_off[r] = (timing >> 8) & 32'hFF;
-      mon_dead[r] = (timing >> 16) & 32'h3F;
-      mon_skip[r] = (timing >> 24) & 32'hFF;
-      mon_bound[r] = ((share >> 28) & 1) != 0 ? (((share >> 16) & 32'hFFF) + 15) / 16 : 0;
+      grid_boundary[r] = 1'b0;
+      if (!rst_n || !rail_enabled(r)) begin
+        grid_index[r] = 0;
+        grid_count[r] = -1;
+      end else begin
+        if (grid_count[r] >= 0) grid_count[r] = (grid_count[r] + 1) % (active[r][RREG_PERIOD/4] & 32'h7FF);
+        if (vadc_start[r]) begin
+          if (grid_index[r] == 0) begin
+            grid_boundary[r] = 1'b1;
+            grid_count[r] = 1;
+          end
+          grid_index[r] = (grid_index[r] + 1) % (assigned_count(r) > 0 ? assigned_count(r) : 1);
+        end
+      end
     end
   end
 
   // Port monitors
-  logic mon_check_missing[NUM_PHASES];
-  logic mon_check_width[NUM_PHASES];
   int mon_min_gap[NUM_PHASES];
   int mon_max_gap[NUM_PHASES];
   int pwm_errors[NUM_PHASES];
   int pulse_count[NUM_PHASES];
   int latency_errors[NUM_RAILS];
+  int latency_unanswered[NUM_RAILS];
   int latency_worst[NUM_RAILS];
 
   initial begin
     for (int p = 0; p < NUM_PHASES; p++) begin
-      mon_check_missing[p] = 1'b0;
-      mon_check_width[p] = 1'b0;
       mon_min_gap[p] = 0;
       mon_max_gap[p] = 0;
     end
@@ -233,55 +265,42 @@ module nvr_tb
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_pwm_mon
     int rail;
-    logic exempt;
-    always_comb begin
-      rail = (NUM_RAILS > 1) ? int'(map_rail[p]) : 0;
-      exempt = dut.isolated[p] || dut.oc_cut[p] || (dut.prot_state[rail] != PROT_NORMAL) ||
-               ((dut.rail_state[rail] != RAIL_SOFT_START) && (dut.rail_state[rail] != RAIL_RUN));
-    end
+    always_comb rail = (NUM_RAILS > 1) ? int'(map_rail[p]) : 0;
     nvr_tb_pwm_monitor #(
       .PHASE(p)
     ) u_mon (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_high         (pwm_high[p]),
-      .i_low          (pwm_low[p]),
-      .i_stage_en     (stage_en[p]),
-      .i_phase_start  (dut.phase_start[p]),
-      .i_phase_skipped(dut.phase_skipped[p]),
-      .i_exempt       (exempt),
-      .i_duty_valid   (duty_valid[rail]),
-      .i_duty         (duty[rail]),
-      .i_period       (mon_period[rail]),
-      .i_dead_time    (mon_dead[rail]),
-      .i_min_on       (mon_min_on[rail]),
-      .i_min_off      (mon_min_off[rail]),
-      .i_skip         (mon_skip[rail]),
-      .i_trim_bound   (mon_bound[rail]),
-      .i_check_missing(mon_check_missing[p]),
-      .i_check_width  (mon_check_width[p]),
-      .i_min_rise_gap (mon_min_gap[p]),
-      .i_max_rise_gap (mon_max_gap[p]),
-      .o_errors       (pwm_errors[p]),
-      .o_pulses       (pulse_count[p])
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_high        (pwm_high[p]),
+      .i_low         (pwm_low[p]),
+      .i_stage_en    (stage_en[p]),
+      .i_dead_time   (mon_dead[rail]),
+      .i_period_min  (mon_period_min[rail]),
+      .i_min_rise_gap(mon_min_gap[p]),
+      .i_max_rise_gap(mon_max_gap[p]),
+      .o_errors      (pwm_errors[p]),
+      .o_pulses      (pulse_count[p])
     );
   end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_latency
+    logic rail_on;
+    always_comb rail_on = active[r][RREG_CTRL/4][CTRL_EN_BIT];
     nvr_tb_latency_monitor #(
       .RAIL(r)
     ) u_mon (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_vadc_valid(vadc_valid[r]),
-      .i_rail_state(dut.rail_state[r]),
-      .i_duty_valid(duty_valid[r]),
-      .o_errors    (latency_errors[r]),
-      .o_worst     (latency_worst[r])
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_vadc_valid  (vadc_valid[r]),
+      .i_rail_on     (rail_on),
+      .i_duty_valid  (duty_valid[r]),
+      .o_errors      (latency_errors[r]),
+      .o_unanswered  (latency_unanswered[r]),
+      .o_worst       (latency_worst[r])
     );
   end
 
-  // Trace for the reference model
+  // Trace for the reference model. The internal nets below go to the trace writer only.
   nvr_tb_trace #(
     .NUM_RAILS (NUM_RAILS),
     .NUM_PHASES(NUM_PHASES)
@@ -297,6 +316,7 @@ module nvr_tb
     .i_pready            (pready),
     .i_pslverr           (pslverr),
     .i_prdata            (prdata),
+    .i_vadc_start        (vadc_start),
     .i_vadc_valid        (vadc_valid),
     .i_vadc_data         (vadc_data),
     .i_vsample_valid     (dut.vsample_valid),
@@ -309,6 +329,8 @@ module nvr_tb
     .i_commit            (dut.commit),
     .i_rail_state        (dut.rail_state),
     .i_active_count      (dut.active_count),
+    .i_iadc_valid        (iadc_valid),
+    .i_iadc_data         (iadc_data),
     .i_pwm_high          (pwm_high),
     .i_pwm_low           (pwm_low),
     .i_stage_en          (stage_en),
@@ -367,7 +389,9 @@ module nvr_tb
   `include "nvr_tests_prot.svh"
   `include "nvr_tests_more.svh"
   `include "nvr_tests_review.svh"
+  `include "nvr_tests_regulation.svh"
   `include "nvr_tests.svh"
+  `include "nvr_tests_cover.svh"
 
   initial begin
     string name;

@@ -1,4 +1,4 @@
-// Sense-to-duty latency of one rail, every accepted sample against its duty
+// Sense-to-duty latency of one rail, every duty against the oldest open sample
 module nvr_tb_latency_monitor #(
   parameter int RAIL = 0,
   parameter int LIMIT = 40
@@ -6,9 +6,10 @@ module nvr_tb_latency_monitor #(
   input  logic       i_clk,
   input  logic       i_rst_n,
   input  logic       i_vadc_valid,
-  input  logic [2:0] i_rail_state,
+  input  logic       i_rail_on,
   input  logic       i_duty_valid,
   output int         o_errors,
+  output int         o_unanswered,
   output int         o_worst
 );
 
@@ -16,6 +17,7 @@ module nvr_tb_latency_monitor #(
   localparam int GRACE = 48;
 
   int errors = 0;
+  int unanswered = 0;
   int samples = 0;
   int duties = 0;
   int worst = 0;
@@ -27,6 +29,7 @@ module nvr_tb_latency_monitor #(
   int grace = 0;
 
   assign o_errors = errors;
+  assign o_unanswered = unanswered;
   assign o_worst = worst;
 
   function automatic void fail(input string message);
@@ -34,44 +37,45 @@ module nvr_tb_latency_monitor #(
     if (errors <= 20) $display("ERROR latency rail %0d cycle %0d: %s", RAIL, cycle, message);
   endfunction
 
+  // Whether a sample must produce a duty depends on the rail state, which only the model
+  // predicts, so a sample left without a duty is counted here and judged there. A duty must
+  // always find its sample within the limit.
   always @(posedge i_clk) begin
-    logic regulating;
-    regulating = (i_rail_state == 3'd1) || (i_rail_state == 3'd2);
     if (!i_rst_n) begin
       cycle = 0;
       count = 0;
       grace = GRACE;
     end else begin
 
-      // Samples in flight are dropped when the rail stops regulating
-      if (!regulating) begin
+      // Nothing is in flight while the rail is off
+      if (!i_rail_on) begin
         count = 0;
         grace = GRACE;
       end else if (grace > 0) begin
         grace--;
       end
 
+      // Samples past the limit can no longer be answered in time
+      while (count > 0 && cycle - accepted[head] > LIMIT) begin
+        unanswered++;
+        head = (head + 1) % DEPTH;
+        count--;
+      end
+
       if (i_duty_valid) begin
         duties++;
         if (count == 0) begin
-          if (grace == 0) fail("duty without an accepted sample");
+          if (grace == 0) fail($sformatf("duty without a sample in the last %0d cycles", LIMIT));
         end else begin
           int latency;
           latency = int'(cycle - accepted[head]);
           if (latency > worst) worst = latency;
-          if (latency > LIMIT) fail($sformatf("latency %0d cycles", latency));
           head = (head + 1) % DEPTH;
           count--;
         end
       end
 
-      if (count > 0 && cycle - accepted[head] > LIMIT) begin
-        fail($sformatf("no duty within %0d cycles of the sample at cycle %0d", LIMIT, accepted[head]));
-        head = (head + 1) % DEPTH;
-        count--;
-      end
-
-      if (i_vadc_valid && regulating) begin
+      if (i_vadc_valid && i_rail_on) begin
         samples++;
         if (count == DEPTH) fail("too many samples in flight");
         else begin

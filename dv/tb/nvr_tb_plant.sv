@@ -61,6 +61,12 @@ module nvr_tb_plant
     if (slope == 0.0) load[rail] = amps;
   endtask
 
+  // Output capacitor charged to a voltage, inductors idle
+  task automatic precharge(input int rail, input real volts);
+    vcap[rail] = volts;
+    vout[rail] = volts;
+  endtask
+
   task automatic discharge();
     for (int p = 0; p < NUM_PHASES; p++) current[p] = 0.0;
     for (int r = 0; r < NUM_RAILS; r++) begin

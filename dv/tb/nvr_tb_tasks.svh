@@ -2,7 +2,8 @@
 
 string test_name;
 
-// Samples that must produce no duty, such as one replaced in the hold register
+// Samples that must produce no duty, such as one replaced in the hold register. The model judges
+// the exact count.
 int latency_misses_expected[NUM_RAILS] = '{default: 0};
 
 int coef_set[NUM_COEFS];
@@ -29,10 +30,14 @@ task automatic finish_test();
   total = errors + window_errors + u_plant.shoot_through_errors;
   for (int p = 0; p < NUM_PHASES; p++) total += pwm_errors[p];
   for (int r = 0; r < NUM_RAILS; r++) begin
-    if (latency_errors[r] < latency_misses_expected[r])
-      $display("ERROR rail %0d: %0d samples without a duty, expected %0d", r, latency_errors[r], latency_misses_expected[r]);
-    total += latency_errors[r] >= latency_misses_expected[r] ? latency_errors[r] - latency_misses_expected[r] : 1;
-    $display("rail %0d worst sense-to-duty latency %0d cycles", r, latency_worst[r]);
+    if (latency_unanswered[r] < latency_misses_expected[r]) begin
+      $display("ERROR rail %0d: %0d samples without a duty, expected at least %0d", r, latency_unanswered[r],
+               latency_misses_expected[r]);
+      total++;
+    end
+    total += latency_errors[r];
+    $display("rail %0d worst sense-to-duty latency %0d cycles, %0d samples without a duty", r, latency_worst[r],
+             latency_unanswered[r]);
   end
   u_trace.close();
   if (total == 0) $display("TEST %s PASSED", test_name);
@@ -40,17 +45,16 @@ task automatic finish_test();
   $finish;
 endtask
 
-// Coefficient set from +COEF, lines of name and value
+// Coefficient set, lines of name and value. The default set comes from +COEF.
 
-task automatic load_coefficients();
-  string path;
+task automatic load_coefficients(input string path = "");
   string name;
   int fd;
   int value;
   int found;
   string line;
   for (int k = 0; k < NUM_COEFS; k++) coef_set[k] = 0;
-  if (!$value$plusargs("COEF=%s", path)) begin
+  if (path == "" && !$value$plusargs("COEF=%s", path)) begin
     check(0, "no coefficient file given with +COEF");
     return;
   end
@@ -80,6 +84,39 @@ task automatic load_coefficients();
   end
   $fclose(fd);
   check(found >= NUM_COEFS, $sformatf("only %0d values in %s", found, path));
+endtask
+
+// Set for the build and the switching frequency nearest to 600 MHz / P (400 kHz, 1 MHz or 2 MHz)
+function automatic string coefficient_file(input int period);
+  string build;
+  string rate;
+  build = NUM_RAILS > 1 ? "large" : "small";
+  if (period >= 857) rate = "400k";
+  else if (period > 400) rate = "1m";
+  else rate = "2m";
+  return $sformatf("coef_%s_%s.txt", build, rate);
+endfunction
+
+string coef_loaded = "";
+
+task automatic select_coefficients(input int period);
+  string folder;
+  string path;
+  int fd;
+  if (!$value$plusargs("CASES=%s", folder)) folder = "";
+  path = {folder, "/", coefficient_file(period)};
+  if (path == coef_loaded) return;
+  fd = (folder == "") ? 0 : $fopen(path, "r");
+  if (fd == 0) begin
+    $display("note: %s not found, the default coefficients are used", coefficient_file(period));
+    if (coef_loaded != "") load_coefficients();
+    coef_loaded = "";
+    return;
+  end
+  $fclose(fd);
+  load_coefficients(path);
+  coef_loaded = path;
+  $display("coefficients from %s", coefficient_file(period));
 endtask
 
 // APB4 master, one transfer at a time. An idle cycle follows each transfer unless
@@ -142,6 +179,7 @@ task automatic apb_transfer(input logic write, input logic [11:0] addr, input lo
   check(apb_rsp_waits < 64, $sformatf("no PREADY for address 0x%03h", addr));
   check(apb_rsp_waits == 1, $sformatf("transfer to 0x%03h took %0d wait states", addr, apb_rsp_waits));
   if (write && !err) mirror_write(addr, data, strb);
+  if (!write && !err) mirror_read(addr, rdata);
   if (!apb_back_to_back) @(posedge clk);
 endtask
 
@@ -152,19 +190,51 @@ function automatic int strobe_mask(input logic [3:0] strb);
   return mask;
 endfunction
 
+function automatic logic is_shadowed(input int index);
+  return index > RREG_STATUS / 4 && (index < RREG_VADC_TIMEOUT / 4 || index == RREG_FAST_ADD / 4);
+endfunction
+
+function automatic void commit_mirror(input int rail, input logic from_request);
+  for (int k = 0; k < RAIL_WORDS; k++) if (is_shadowed(k)) active[rail][k] = from_request ? requested[rail][k] : shadow[rail][k];
+  commit_open[rail] = 1'b0;
+endfunction
+
 function automatic void mirror_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb);
   int mask;
   mask = strobe_mask(strb);
   if (addr == REG_PHASE_RAIL && NUM_RAILS > 1) map_rail = (map_rail & ~NUM_PHASES'(mask)) | NUM_PHASES'(data & mask);
+  if (addr == REG_PHASE_ASSIGN) map_assign = (map_assign & ~NUM_PHASES'(mask)) | NUM_PHASES'(data & mask);
   if (addr >= RAIL_BASE && addr < RAIL_BASE + RAIL_STRIDE * NUM_RAILS) begin
     int rail;
     int index;
+    logic was_on;
     rail = (addr - RAIL_BASE) / RAIL_STRIDE;
     index = ((addr - RAIL_BASE) % RAIL_STRIDE) / 4;
+    was_on = rail_enabled(rail);
     if (index < RAIL_WORDS) begin
       shadow[rail][index] = (shadow[rail][index] & ~mask) | (data & mask);
-      if (index == RREG_CTRL / 4 || index >= RREG_VADC_TIMEOUT / 4) active[rail][index] = shadow[rail][index];
+      if (!is_shadowed(index)) active[rail][index] = shadow[rail][index];
     end
+
+    // Commit at once on an off rail, at a later boundary on a running one
+    if (index == RREG_CTRL / 4 && strb[1] && data[CTRL_COMMIT_BIT]) begin
+      if (!was_on) commit_mirror(rail, 1'b0);
+      else if (!commit_open[rail]) begin
+        requested[rail] = shadow[rail];
+        commit_open[rail] = 1'b1;
+      end
+    end
+    if (index == RREG_CTRL / 4 && !rail_enabled(rail) && commit_open[rail]) commit_mirror(rail, 1'b1);
+  end
+endfunction
+
+// A STATUS read without COMMIT_PENDING closes the open commit
+function automatic void mirror_read(input logic [11:0] addr, input logic [31:0] data);
+  if (addr >= RAIL_BASE && addr < RAIL_BASE + RAIL_STRIDE * NUM_RAILS) begin
+    int rail;
+    rail = (addr - RAIL_BASE) / RAIL_STRIDE;
+    if ((addr - RAIL_BASE) % RAIL_STRIDE == RREG_STATUS && !data[STATUS_COMMIT_PENDING_BIT] && commit_open[rail])
+      commit_mirror(rail, 1'b1);
   end
 endfunction
 
@@ -232,6 +302,65 @@ task automatic wait_state(input int rail, input int state, input int limit = 200
   wait_status(rail, STATUS_STATE_LSB, 3, state, limit, $sformatf("state %0d", state));
 endtask
 
+// Rail and phase states as software sees them
+
+task automatic read_rail_state(input int rail, output int state, output int prot);
+  logic [31:0] status;
+  rd(rail_reg(rail, RREG_STATUS), status);
+  state = int'(status[2:0]);
+  prot = int'(status[5:4]);
+endtask
+
+// A prot state of -1 accepts any
+task automatic expect_state(input int rail, input int state, input int prot, input string where);
+  int seen_state;
+  int seen_prot;
+  read_rail_state(rail, seen_state, seen_prot);
+  check(seen_state == state && (prot < 0 || seen_prot == prot),
+        $sformatf("%s: rail %0d state %0d prot %0d, expected %0d and %0d", where, rail, seen_state, seen_prot, state,
+                  prot));
+endtask
+
+task automatic read_active_count(input int rail, output int count);
+  logic [31:0] status;
+  rd(rail_reg(rail, RREG_STATUS), status);
+  count = int'(status[19:16]);
+endtask
+
+task automatic read_isolated(output logic [NUM_PHASES-1:0] isolated);
+  logic [31:0] data;
+  rd(REG_PHASE_ISO, data);
+  isolated = NUM_PHASES'(data);
+endtask
+
+task automatic read_phase_state(input int phase, output int state);
+  logic [31:0] data;
+  rd(phase_reg(phase, PREG_STATUS), data);
+  state = int'(data[2:0]);
+endtask
+
+// Interrupt output as a port-side fault watch: only the given IRQ_STATUS bits reach o_irq
+task automatic arm_irq(input logic [11:0] bits);
+  wr(REG_IRQ_STATUS, 32'hFFF);
+  wr(REG_IRQ_MASK, 32'(bits));
+endtask
+
+task automatic wait_prot(input int rail, input int prot, input int limit = 200000);
+  wait_status(rail, STATUS_PROT_LSB, 2, prot, limit, $sformatf("prot state %0d", prot));
+endtask
+
+// Stimulus timing from the port grid: wait until the master count of the cycle just ended is
+// the given value
+task automatic wait_grid(input int rail, input int count);
+  @(posedge clk);
+  while (grid_count[rail] != count) @(posedge clk);
+endtask
+
+task automatic wait_boundary(input int rail);
+  @(posedge clk);
+  while (!grid_boundary[rail]) @(posedge clk);
+endtask
+
 task automatic commit(input int rail);
   wr(rail_reg(rail, RREG_CTRL), (shadow[rail][0] & 32'h3) | (1 << CTRL_COMMIT_BIT));
   wait_status(rail, STATUS_COMMIT_PENDING_BIT, 1, 0, 20000, "commit done");
@@ -261,6 +390,7 @@ endtask
 // a lag that would leave the output below UV when the rail enters run
 task automatic setup_rail(input int rail, input int period = 600, input int target = 1600, input int slew = 1748,
                           input int ov = 1800, input int uv = 1300);
+  select_coefficients(period);
   wr(rail_reg(rail, RREG_PERIOD), period);
   wr(rail_reg(rail, RREG_VTARGET), target);
   wr(rail_reg(rail, RREG_SLEW), slew);
@@ -339,21 +469,84 @@ task automatic setup_default_map();
   setup_map('1, upper);
 endtask
 
-// The default coefficients leave a slow tail after soft start, about 20 codes 30,000
-// cycles after the rail enters run with six phases assigned. The tail is slower at the
-// lower sample rate of the small build, so it waits longer there.
-task automatic settle(input int length = -1);
-  cycles(length >= 0 ? length : (NUM_PHASES < 12 ? 150000 : 40000));
+// Settling: the plant output within 1% of the target, and staying there for SETTLE_DWELL
+// cycles. The time taken counts to the start of that stretch.
+localparam int SETTLE_DWELL = 6000;
+
+task automatic settle_to_target(input int rail, input int limit, input string where, output int taken,
+                                input int target = -1);
+  real band;
+  real goal;
+  int stretch;
+  int waited;
+  if (target < 0) target = active[rail][RREG_VTARGET/4] & 32'hFFF;
+  goal = real'(target) * VOLT_PER_CODE;
+  band = 0.01 * goal;
+  stretch = 0;
+  waited = 0;
+  while (stretch < SETTLE_DWELL && waited < limit + SETTLE_DWELL) begin
+    @(posedge clk);
+    waited++;
+    if (u_plant.vout[rail] > goal - band && u_plant.vout[rail] < goal + band) stretch++;
+    else stretch = 0;
+  end
+  taken = waited - stretch;
+  check(stretch >= SETTLE_DWELL && taken <= limit,
+        $sformatf("%s: rail %0d not within 1%% of %0.4f V after %0d cycles, output %0.4f V", where, rail, goal, limit,
+                  u_plant.vout[rail]));
+  $display("rail %0d settled within 1%% in %0d cycles (%0.1f us) %s", rail, taken, real'(taken) / 600.0, where);
 endtask
 
-function automatic void pwm_checks(input logic [NUM_PHASES-1:0] mask, input logic missing, input logic width,
-                                   input int min_gap = 0, input int max_gap = 0);
+// After a soft start the tests wait 40,000 cycles (150,000 in the small build, whose lower sample
+// rate leaves a slower tail) and print when each enabled rail entered the 1% band for good. This
+// stays a fixed wait, because the soft start of the present coefficient sets takes 41,000 to 46,000
+// cycles to settle to 1%. An explicit length is a plain wait.
+task automatic settle(input int length = -1);
+  int limit;
+  real goal[NUM_RAILS];
+  int entered[NUM_RAILS];
+  if (length >= 0) begin
+    cycles(length);
+    return;
+  end
+  limit = NUM_PHASES < 12 ? 150000 : 40000;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    goal[r] = real'(active[r][RREG_VTARGET/4] & 32'hFFF) * VOLT_PER_CODE;
+    entered[r] = -1;
+  end
+  for (int k = 0; k < limit; k++) begin
+    @(posedge clk);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (u_plant.vout[r] > 0.99 * goal[r] && u_plant.vout[r] < 1.01 * goal[r]) begin
+        if (entered[r] < 0) entered[r] = k;
+      end else begin
+        entered[r] = -1;
+      end
+    end
+  end
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_enabled(r)) continue;
+    if (entered[r] >= 0) $display("rail %0d within 1%% from %0d cycles after the soft start", r, entered[r]);
+    else $display("rail %0d not within 1%% %0d cycles after the soft start", r, limit);
+  end
+endtask
+
+// Add and shed monitor: rising edges of every phase in the mask between 3P/4 and 3P/2 apart,
+// so a double or a missing pulse at an add, a shed or the re-interleaving after it shows up
+function automatic void add_shed_monitor(input logic [NUM_PHASES-1:0] mask, input int period);
   for (int p = 0; p < NUM_PHASES; p++) begin
     if (mask[p]) begin
-      mon_check_missing[p] = missing;
-      mon_check_width[p] = width;
-      mon_min_gap[p] = min_gap;
-      mon_max_gap[p] = max_gap;
+      mon_min_gap[p] = (3 * period) / 4;
+      mon_max_gap[p] = (3 * period) / 2;
+    end
+  end
+endfunction
+
+function automatic void add_shed_monitor_off(input logic [NUM_PHASES-1:0] mask);
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    if (mask[p]) begin
+      mon_min_gap[p] = 0;
+      mon_max_gap[p] = 0;
     end
   end
 endfunction

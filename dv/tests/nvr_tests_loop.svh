@@ -13,7 +13,6 @@ task automatic test_soft_start_regulates();
   setup_phases();
   setup_default_map();
   setup_rail(0);
-  pwm_checks(rail_phases(0), 1'b1, 1'b1);
   enable_rail(0);
   wait_state(0, RAIL_RUN);
   settle();
@@ -28,7 +27,6 @@ task automatic test_load_steps_and_slew();
   setup_phases();
   setup_default_map();
   setup_rail(0);
-  pwm_checks(rail_phases(0), 1'b1, 1'b1);
   enable_rail(0);
   wait_state(0, RAIL_RUN);
   settle();
@@ -65,7 +63,7 @@ task automatic test_load_steps_and_slew();
   u_plant.set_load(0, 0.0, 0.0);
   cycles(20000);
   window_off(0);
-  check(dut.rail_state[0] == RAIL_RUN, "rail 0 left run");
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the load steps and slews");
 endtask
 
 // Duty limited to below what 0.8 V needs, then the limit is lifted
@@ -111,7 +109,7 @@ task automatic test_duty_clamp_windup();
   window(0, 1000, 1640);
   cycles(60000);
   window_off(0);
-  check(dut.prot_state[0] == PROT_NORMAL, "rail 0 faulted after the release");
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the release");
 endtask
 
 // Period commit in the middle of a period, both directions
@@ -126,7 +124,6 @@ task automatic freq_change(input int phases);
   setup_rail(0, 1500);
   wr(rail_reg(0, RREG_PHASE_CTRL), (4 << 16) | (4 << 8) | (phases << 4) | 1);
   commit(0);
-  pwm_checks(mask, 1'b1, 1'b1);
   u_plant.set_load(0, 5.0 * phases, 0.0);
   enable_rail(0);
   wait_state(0, RAIL_RUN);
@@ -139,12 +136,12 @@ task automatic freq_change(input int phases);
     to = (round % 2 == 0) ? 300 : 1500;
 
     // Request lands at a different point of the period each round
-    wait (dut.master_count[0] == 11'((from / 3 + round * 97) % from));
+    wait_grid(0, (from / 3 + round * 97) % from);
     wr(rail_reg(0, RREG_PERIOD), to);
     window(0, 1400, 1800);
     commit(0);
     cycles(12 * 1500);
-    check(dut.rail_state[0] == RAIL_RUN, $sformatf("rail left run after the change to %0d", to));
+    expect_state(0, RAIL_RUN, PROT_NORMAL, $sformatf("after the change to %0d", to));
   end
   window_off(0);
 endtask
@@ -164,7 +161,6 @@ task automatic rail_isolation(input logic busy);
   setup_default_map();
   setup_rail(0);
   setup_rail(1);
-  pwm_checks(rail_phases(0), 1'b1, 1'b1);
   u_plant.set_load(0, 30.0, 0.0);
   enable_rail(0);
   if (busy) enable_rail(1);
@@ -175,6 +171,7 @@ task automatic rail_isolation(input logic busy);
     wr(rail_reg(1, RREG_PHASE_LEVEL), (int'(20.0 * 16.0) << 16) | int'(30.0 * 16.0));
     wr(rail_reg(1, RREG_PHASE_CTRL), (1 << 24) | (4 << 16) | (8 << 8) | (6 << 4) | 1);
     commit(1);
+    add_shed_monitor(rail_phases(1), 600);
 
     // Load steps, sheds at 5 A and an add at 60 A
     u_plant.set_load(1, 5.0, 0.0);
@@ -201,6 +198,7 @@ task automatic rail_isolation(input logic busy);
     cycles(30000);
 
     // Stage fault on rail 1, cleared later
+    add_shed_monitor_off(rail_phases(1));
     u_plant.fault_flag[NUM_PHASES - 1] = 1'b1;
     cycles(10000);
     u_plant.fault_flag[NUM_PHASES - 1] = 1'b0;
@@ -236,7 +234,6 @@ task automatic test_all_phases_regulate();
   setup_phases();
   setup_map('1, '0);
   setup_rail(0);
-  pwm_checks('1, 1'b1, 1'b1);
   u_plant.set_load(0, 10.0 * NUM_PHASES, 0.001);
   enable_rail(0);
   wait_state(0, RAIL_RUN);
@@ -272,7 +269,7 @@ task automatic test_bank_swap_coef_writes();
     int new_bank;
     old_bank = (round % 2 == 0) ? 1 : 0;
     new_bank = 1 - old_bank;
-    wait (dut.master_count[0] == 11'(150 + 200 * round));
+    wait_grid(0, 150 + 200 * round);
     wr(rail_reg(0, RREG_BANK), new_bank);
     wr(rail_reg(0, RREG_CTRL), (1 << CTRL_COMMIT_BIT) | 1);
     accepted_old = 0;

@@ -23,7 +23,6 @@ task automatic sharing(input int period, input int levels);
   setup_phases(3);
   setup_map('1, '0);
   setup_rail(0, period);
-  pwm_checks('1, 1'b1, 1'b0);
   u_plant.set_load(0, 0.25 * PHASE_RATING * NUM_PHASES, 0.0);
   enable_rail(0);
   wait_state(0, RAIL_RUN);
@@ -71,8 +70,9 @@ endtask
 
 // Use case 5: the phase count follows the hysteresis on a ramp down and back up
 task automatic expect_count(input int rail, input int expected, input string where);
-  check(int'(dut.active_count[rail]) == expected,
-        $sformatf("%s: active count %0d, expected %0d", where, dut.active_count[rail], expected));
+  int count;
+  read_active_count(rail, count);
+  check(count == expected, $sformatf("%s: active count %0d, expected %0d", where, count, expected));
 endtask
 
 task automatic test_shedding_ramp();
@@ -95,7 +95,7 @@ task automatic test_shedding_ramp();
   enable_rail(0);
   wait_state(0, RAIL_RUN);
   settle();
-  pwm_checks(mask, 1'b1, 1'b1, 450, 900);
+  add_shed_monitor(mask, 600);
   window(0, 1440, 1760);
 
   // Slow ramps up, because each add waits DEBOUNCE periods
@@ -149,7 +149,7 @@ endtask
 
 task automatic check_no_isolation(input logic [NUM_PHASES-1:0] mask, input string where);
   logic [31:0] data;
-  check(dut.rail_state[0] == RAIL_RUN, $sformatf("%s: rail 0 in state %0d", where, dut.rail_state[0]));
+  expect_state(0, RAIL_RUN, PROT_NORMAL, where);
   for (int p = 0; p < NUM_PHASES; p++) begin
     if (mask[p]) begin
       rd(phase_reg(p, PREG_STATUS), data);
@@ -181,7 +181,6 @@ task automatic phase_loss(input int period, input logic dead, input int forced_c
     commit(0);
   end
   wr(REG_DEAD_CFG, (20 << 16) | 10);
-  pwm_checks(mask, 1'b1, 1'b0);
   u_plant.set_load(0, 60.0, 0.0);
   enable_rail(0);
   wait_state(0, RAIL_RUN);
@@ -190,9 +189,8 @@ task automatic phase_loss(input int period, input logic dead, input int forced_c
   window(0, 1480, 1720);
 
   // Failure at the chosen point of the period
-  wait (dut.master_count[0] == 11'(point * period / 4));
+  wait_grid(0, point * period / 4);
   injected = u_trace.cycle;
-  pwm_checks(mask, 1'b0, 1'b0);
   if (dead) begin
     u_plant.dead[victim] = 1'b1;
     iadc_forced[victim] = forced_code;
@@ -214,7 +212,6 @@ task automatic phase_loss(input int period, input logic dead, input int forced_c
   // The rest re-interleaved within four periods
   while (u_trace.cycle < injected + 4 * period) @(posedge clk);
   check_reinterleaved(rest, period);
-  pwm_checks(rest, 1'b1, 1'b0);
 
   // No drive until software clears the isolation, after the cause has gone
   u_plant.dead[victim] = 1'b0;
@@ -235,7 +232,7 @@ task automatic phase_loss(input int period, input logic dead, input int forced_c
   rd(phase_reg(victim, PREG_STATUS), data);
   check(data[2:0] == PHASE_OFF, $sformatf("phase %0d state %0d after the clear, expected off", victim, data[2:0]));
   window_off(0);
-  check(dut.rail_state[0] == RAIL_RUN, "rail left run");
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the phase loss");
 endtask
 
 task automatic test_phase_loss_stage_fault();
@@ -254,12 +251,13 @@ task automatic test_dead_phase_code_zero();
   phase_loss(600, 1'b1, 0, 3);
 endtask
 
-// Continuous check that a running rail never runs without a phase
+// Continuous check that rail 0 always has a phase with its enable high, while the test expects
+// it to keep running
 logic watch_no_phase = 1'b0;
 always @(posedge clk) begin
-  if (watch_no_phase && rst_n && dut.rail_state[0] == RAIL_RUN && dut.active_count[0] == 0 && dut.prot_state[0] == PROT_NORMAL) begin
+  if (watch_no_phase && rst_n && (stage_en & rail_phases(0)) == '0) begin
     errors++;
-    $display("ERROR rail 0 running with no active phase at cycle %0d", u_trace.cycle);
+    $display("ERROR rail 0 has no enabled phase at cycle %0d", u_trace.cycle);
   end
 end
 
@@ -284,29 +282,28 @@ task automatic shed_and_isolate(input logic during_pulse, input int offset);
   // Auto on at a known boundary, the shed comes DEBOUNCE boundaries later
   wr(rail_reg(0, RREG_PHASE_CTRL), (1 << 24) | (4 << 16) | (4 << 8) | (2 << 4) | 1);
   commit(0);
+  add_shed_monitor(NUM_PHASES'(mask), 600);
   if (!during_pulse) begin
-    wait (dut.boundary[0]);
-    repeat (3) begin
-      @(posedge clk);
-      wait (dut.boundary[0]);
-    end
-    @(posedge clk);
+    repeat (4) wait_boundary(0);
     if (offset >= 0) begin
-      wait (dut.boundary[0]);
-      while (dut.master_count[0] != 11'(offset)) @(posedge clk);
+      wait_boundary(0);
+      wait_grid(0, offset);
     end else begin
-      wait (dut.master_count[0] == 11'(600 + offset));
+      wait_grid(0, 600 + offset);
     end
     u_plant.fault_flag[0] = 1'b1;
   end else begin
-    wait (dut.phase_state[1] == PHASE_SHED);
+    int state;
+    state = PHASE_OFF;
+    for (int k = 0; k < 2000 && state != PHASE_SHED; k++) read_phase_state(1, state);
+    check(state == PHASE_SHED, "phase 1 never seen shedding");
     u_plant.fault_flag[0] = 1'b1;
   end
   cycles(6000);
-  check(dut.rail_state[0] == RAIL_RUN || dut.prot_state[0] != PROT_NORMAL, "rail in an unexpected state");
-  check(dut.rail_state[0] == RAIL_RUN, $sformatf("rail 0 faulted with phase 1 healthy, state %0d", dut.rail_state[0]));
-  check(dut.active_count[0] == 1, $sformatf("active count %0d, expected phase 1 alone", dut.active_count[0]));
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "with phase 1 healthy");
+  expect_count(0, 1, "phase 1 alone");
   watch_no_phase = 1'b0;
+  add_shed_monitor_off(NUM_PHASES'(mask));
   u_plant.fault_flag[0] = 1'b0;
 endtask
 
@@ -364,6 +361,7 @@ endtask
 // Requirement case: the last active phase faults while healthy reserves wait
 task automatic test_last_phase_fault_replaced();
   logic [NUM_PHASES-1:0] mask;
+  int state;
   mask = '0;
   for (int p = 0; p < 4; p++) mask[p] = 1'b1;
   apply_reset();
@@ -377,12 +375,14 @@ task automatic test_last_phase_fault_replaced();
   wait_state(0, RAIL_RUN);
   settle();
   expect_count(0, 1, "before the fault");
+  add_shed_monitor(mask, 600);
   watch_no_phase = 1'b1;
   window(0, 1450, 1750);
   u_plant.fault_flag[0] = 1'b1;
   cycles(8000);
-  check(dut.rail_state[0] == RAIL_RUN, $sformatf("rail state %0d after the last phase faulted", dut.rail_state[0]));
-  check(dut.phase_state[1] == PHASE_ACTIVE, $sformatf("phase 1 state %0d, expected it added", dut.phase_state[1]));
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the last phase faulted");
+  read_phase_state(1, state);
+  check(state == PHASE_ACTIVE, $sformatf("phase 1 state %0d, expected it added", state));
   expect_count(0, 1, "after the replacement");
   window_off(0);
   watch_no_phase = 1'b0;
@@ -392,6 +392,7 @@ endtask
 // Requirement case: shedding while the target slews
 task automatic test_shed_during_slew();
   logic [NUM_PHASES-1:0] mask;
+  logic [31:0] status;
   mask = '0;
   for (int p = 0; p < 6; p++) mask[p] = 1'b1;
   apply_reset();
@@ -402,7 +403,7 @@ task automatic test_shed_during_slew();
   enable_rail(0);
   wait_state(0, RAIL_RUN);
   settle();
-  pwm_checks(mask, 1'b1, 1'b1, 450, 900);
+  add_shed_monitor(mask, 600);
   window(0, 1500, 1800);
 
   // Three sheds are due at 50 A, eight periods apart, while the slew takes about 36 periods
@@ -413,11 +414,12 @@ task automatic test_shed_during_slew();
   wr(rail_reg(0, RREG_OV), (1800 << 16) | 1900);
   commit(0);
   cycles(10000);
-  check(dut.active_count[0] < 6 && dut.slew_done[0] == 1'b0, $sformatf("count %0d, slew done %0d, no shed during the slew",
-                                                                       dut.active_count[0], dut.slew_done[0]));
+  rd(rail_reg(0, RREG_STATUS), status);
+  check(status[19:16] < 6 && !status[STATUS_SLEW_DONE_BIT], $sformatf("count %0d, slew done %0d, no shed during the slew",
+                                                                      status[19:16], status[STATUS_SLEW_DONE_BIT]));
   wait_status(0, STATUS_SLEW_DONE_BIT, 1, 1, 60000, "slew done");
   cycles(40000);
   expect_count(0, 3, "after the slew at 50 A");
-  check(dut.rail_state[0] == RAIL_RUN, "rail left run");
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the slew");
   window_off(0);
 endtask

@@ -39,12 +39,12 @@ task automatic test_slew_across_window();
   // A sample above the new OV but inside the union does not trip
   answer_codes(0, 1850, 1);
   cycles(200);
-  check(dut.prot_state[0] == PROT_NORMAL, "OV at 1850 codes inside the union window");
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "OV at 1850 codes inside the union window");
   wait_status(0, STATUS_SLEW_DONE_BIT, 1, 1, 100000, "slew done");
   cycles(10000);
   rd(rail_reg(0, RREG_WINDOW), data);
   check(data[11:0] == 1600 && data[27:16] == 1400, $sformatf("window after the slew 0x%08h, expected the new one", data));
-  check(dut.prot_state[0] == PROT_NORMAL && dut.rail_state[0] == RAIL_RUN, "fault during the downward slew");
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the downward slew");
 
   // Up again, and a sample above the union OV trips mid-slew
   wr(rail_reg(0, RREG_VTARGET), 1800);
@@ -52,11 +52,12 @@ task automatic test_slew_across_window();
   wr(rail_reg(0, RREG_UV), (4 << 16) | 1700);
   commit(0);
   cycles(5000);
-  check(dut.prot_state[0] == PROT_NORMAL, "fault during the upward slew");
-  check(dut.slew_done[0] == 1'b0, "slew already done");
+  rd(rail_reg(0, RREG_STATUS), data);
+  check(data[2:0] == RAIL_RUN && data[5:4] == PROT_NORMAL && !data[STATUS_SLEW_DONE_BIT],
+        $sformatf("status 0x%08h during the upward slew, expected run, normal and the slew not done", data));
   answer_codes(0, 1950, 1);
   cycles(20);
-  check(dut.prot_state[0] == PROT_CROWBAR, $sformatf("prot state %0d after a sample above the union OV", dut.prot_state[0]));
+  expect_state(0, RAIL_FAULT, PROT_CROWBAR, "after a sample above the union OV");
 endtask
 
 // Requirement case: a slow-falling light-loaded output and a commit in the middle of a downward slew
@@ -84,10 +85,11 @@ task automatic test_slew_down_light_load_no_ov();
   wr(rail_reg(0, RREG_VTARGET), 1450);
   wr(rail_reg(0, RREG_OV), (1500 << 16) | 1550);
   wr(rail_reg(0, RREG_UV), (4 << 16) | 1350);
+  arm_irq(1 << IRQ_RAIL_FAULT_LSB);
   commit(0);
   for (int k = 0; k < 150000; k++) begin
     @(posedge clk);
-    if (dut.prot_state[0] != PROT_NORMAL) begin
+    if (irq) begin
       check(0, $sformatf("rail faulted at %0.4f V during the downward slews", u_plant.vout[0]));
       break;
     end
@@ -112,7 +114,7 @@ task automatic test_ov_crowbar_until_release();
 
   answer_codes(0, 1850, 1);
   cycles(10);
-  check(dut.prot_state[0] == PROT_CROWBAR, $sformatf("prot state %0d after OV", dut.prot_state[0]));
+  expect_state(0, RAIL_FAULT, PROT_CROWBAR, "after OV");
 
   // Above the release code the phases stay low with their enables high
   for (int k = 0; k < 6; k++) begin
@@ -126,7 +128,7 @@ task automatic test_ov_crowbar_until_release();
   answer_codes(0, 1700, 1);
   cycles(10);
   check((pwm_low & mask) == '0 && (pwm_high & mask) == '0, "phases still driven after the release sample");
-  check(dut.prot_state[0] == PROT_HICCUP, $sformatf("prot state %0d after release, expected hiccup", dut.prot_state[0]));
+  expect_state(0, RAIL_FAULT, PROT_HICCUP, "after the release");
   rd(rail_reg(0, RREG_FAULT_STATUS), data);
   check(data[3:0] == FAULT_OV, $sformatf("last fault %0d, expected OV", data[3:0]));
 
@@ -138,6 +140,9 @@ endtask
 task automatic stage_fault_then_ov(input int delay);
   int victim;
   logic bad;
+  logic [NUM_PHASES-1:0] isolated;
+  int state;
+  int prot;
   victim = 3;
   apply_reset();
   setup_phases();
@@ -165,8 +170,10 @@ task automatic stage_fault_then_ov(input int delay);
     if (k > 4 && (pwm_low[victim] || pwm_high[victim] || stage_en[victim])) bad = 1'b1;
   end
   check(!bad, $sformatf("isolated phase %0d driven during the crowbar, delay %0d", victim, delay));
-  check(dut.isolated[victim], "phase not isolated");
-  check(dut.prot_state[0] != PROT_NORMAL, "no OV response");
+  read_isolated(isolated);
+  check(isolated[victim], "phase not isolated");
+  read_rail_state(0, state, prot);
+  check(prot != PROT_NORMAL, "no OV response");
   u_plant.fault_flag[victim] = 1'b0;
 endtask
 
@@ -180,6 +187,7 @@ endtask
 // Design review: current ADC clipped at both ends at load release, no false dead phase
 task automatic test_iadc_saturation_load_release();
   logic [NUM_PHASES-1:0] mask;
+  logic [NUM_PHASES-1:0] isolated;
   apply_reset();
   setup_phases();
   for (int p = 0; p < NUM_PHASES; p++) begin
@@ -194,15 +202,12 @@ task automatic test_iadc_saturation_load_release();
   enable_rail(0);
   wait_state(0, RAIL_RUN);
   settle();
+  arm_irq(1 << IRQ_PHASE_ISO_BIT);
   u_plant.set_load(0, 0.0, 0.0);
-  for (int k = 0; k < 30000; k++) begin
-    @(posedge clk);
-    if ((dut.isolated & mask) != '0) begin
-      check(0, $sformatf("phases %h isolated after the load release", dut.isolated));
-      break;
-    end
-  end
-  check(dut.rail_state[0] == RAIL_RUN, "rail left run after the load release");
+  for (int k = 0; k < 30000 && !irq; k++) @(posedge clk);
+  read_isolated(isolated);
+  check((isolated & mask) == '0, $sformatf("phases %h isolated after the load release", isolated));
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the load release");
 endtask
 
 // Design review: every stage fault in one cycle, and both rails faulting in one cycle
@@ -263,4 +268,69 @@ task automatic test_fault_log_burst();
   for (int r = 0; r < NUM_RAILS; r++) check(rail_seen[r] == 1, $sformatf("%0d no-phase records of rail %0d", rail_seen[r], r));
   rd_expect(REG_FAULT_LOG_STATUS, 0, 32'h100);
   u_plant.fault_flag = '0;
+endtask
+
+// UV needs UV_COUNT consecutive samples below the effective UV code. setup_rail sets a count of
+// 4, so a dip of three samples is no fault and a dip of four is.
+task automatic test_uv_count_consecutive();
+  apply_reset();
+  setup_phases();
+  setup_default_map();
+  setup_rail(0);
+  wr(rail_reg(0, RREG_HICCUP), 4);
+  u_plant.set_load(0, 20.0, 0.0);
+  enable_rail(0);
+  wait_state(0, RAIL_RUN);
+  settle(20000);
+
+  // Three below, then the plant again
+  answer_codes(0, 1200, 3);
+  cycles(400);
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after three samples below UV with UV_COUNT 4");
+  settle(20000);
+
+  // Four below
+  answer_codes(0, 1200, 4);
+  cycles(20);
+  expect_state(0, RAIL_FAULT, PROT_HICCUP, "after four samples below UV with UV_COUNT 4");
+endtask
+
+// The window narrows on the first sample inside the new window once the slew is done, but not on
+// a sample handed over in the commit cycle or the cycle after it. The commit is seen in the cycle
+// after the boundary (master count 0), so a strobe in the cycle of master count P - 2 is handed
+// over in the second cycle of the commit and must leave the union window in force.
+task automatic test_window_narrow_after_commit();
+  localparam int PERIOD = 600;
+  apply_reset();
+  setup_phases();
+  setup_default_map();
+  setup_rail(0, PERIOD);
+  wr(rail_reg(0, RREG_HICCUP), 4);
+  u_plant.set_load(0, 20.0, 0.0);
+  enable_rail(0);
+  wait_state(0, RAIL_RUN);
+  settle(20000);
+
+  // New OV 1700 with release 1600, target unchanged so the slew stays done
+  wr(rail_reg(0, RREG_OV), (1600 << 16) | 1700);
+  wait_boundary(0);
+  wr(rail_reg(0, RREG_CTRL), (shadow[0][0] & 32'h3) | (1 << CTRL_COMMIT_BIT));
+  wait_grid(0, PERIOD - 3);
+  vadc_external[0] <= 1'b1;
+  inject_sample(0, 1600);
+  cycles(40);
+
+  // Between the new and the old OV code: the union window still holds
+  inject_sample(0, 1750);
+  cycles(20);
+  vadc_external[0] <= 1'b0;
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "sample at 1750 while the union window is in force");
+  rd_expect(rail_reg(0, RREG_WINDOW), 1800, 32'hFFF);
+
+  // Plant samples inside the new window narrow it, and then the same code is an OV
+  settle(5000);
+  rd_expect(rail_reg(0, RREG_WINDOW), 1700, 32'hFFF);
+  answer_codes(0, 1750, 1);
+  cycles(20);
+  expect_state(0, RAIL_FAULT, PROT_CROWBAR, "sample at 1750 after the window narrowed");
 endtask

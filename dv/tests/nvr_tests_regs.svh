@@ -63,6 +63,7 @@ function automatic void build_reg_list();
     add_reg(rail_reg(r, RREG_OVERRUN), "OVERRUN", "RO", 0, 0);
     add_reg(rail_reg(r, RREG_FAULT_STATUS), "FAULT_STATUS", "RO", 0, 0);
     add_reg(rail_reg(r, RREG_WINDOW), "WINDOW", "RO", 32'h0000_0FFF, 0);
+    add_reg(rail_reg(r, RREG_FAST_ADD), "FAST_ADD", "RW", 0, 32'h00FF_0FFF);
     for (int k = 0; k < NUM_COEFS; k++) begin
       add_reg(coef_reg(r, 0, k), "COEF0", "ACTIVE", 0, 32'h00FF_FFFF);
       add_reg(coef_reg(r, 1, k), "COEF1", "COEF", 0, 32'h00FF_FFFF);
@@ -239,7 +240,7 @@ task automatic test_refused_accesses();
     // Moving a phase between two rails that are both off is legal only while both are off
   end
 
-  wait (dut.master_count[0] == 11'd100);
+  wait_grid(0, 100);
   wr(rail_reg(0, RREG_SLEW), 4000);
   wr(rail_reg(0, RREG_BANK), 0);
   wr(rail_reg(0, RREG_CTRL), (1 << CTRL_COMMIT_BIT) | 1);
@@ -368,7 +369,7 @@ task automatic test_reset_mid_traffic();
 
   // Mid-commit, request pending when reset comes
   running_rails();
-  wait (dut.master_count[0] == 11'd50);
+  wait_grid(0, 50);
   wr(rail_reg(0, RREG_VTARGET), 1650);
   wr(rail_reg(0, RREG_CTRL), (1 << CTRL_COMMIT_BIT) | 1);
   first_access_after_reset(rail_reg(0, RREG_STATUS), {4'h0, 4'(NUM_PHASES), 4'(NUM_PHASES), 20'h00600});
@@ -381,7 +382,7 @@ task automatic test_reset_mid_traffic();
   wr(rail_reg(0, RREG_OV), (1800 << 16) | 1900);
   commit(0);
   cycles(2000);
-  check(dut.slew_done[0] == 1'b0, "slew already done, reset not in mid-slew");
+  rd_expect(rail_reg(0, RREG_STATUS), 0, 1 << STATUS_SLEW_DONE_BIT);
   first_access_after_reset(rail_reg(0, RREG_SLEW_VALUE), 0);
   expect_clean_after_reset();
 

@@ -11,7 +11,8 @@ function automatic int phase_ctrl_word(input logic auto_on, input int debounce, 
   return (32'(auto_on) << 24) | (4 << 16) | (debounce << 8) | (phase_max << 4) | 1;
 endfunction
 
-// Voltage requests of rail 0, counted between boundaries
+// Voltage requests of rail 0, counted between boundaries. The first boundary is taken from the
+// port grid and every later one follows request_period cycles after it.
 logic watch_requests = 1'b0;
 logic requests_armed = 1'b0;
 int requests_expected = 0;
@@ -20,14 +21,18 @@ int request_step = 0;
 int request_period = 0;
 int request_errors = 0;
 longint request_last = -1;
+longint request_boundary = -1;
 
 always @(posedge clk) begin
   if (!rst_n || !watch_requests) begin
     requests_armed = 1'b0;
     requests_per_period = 0;
     request_last = -1;
+    request_boundary = -1;
   end else begin
-    if (dut.boundary[0]) begin
+    if (request_boundary < 0 && grid_count[0] == 0) request_boundary = u_trace.cycle;
+    if (request_boundary >= 0 && u_trace.cycle == request_boundary) begin
+      request_boundary += request_period;
       if (requests_armed && requests_per_period != requests_expected) begin
         errors++;
         if (request_errors++ < 10)
@@ -91,6 +96,7 @@ task automatic test_shed_12_to_3_then_load_step();
   localparam int DEBOUNCE = 8;
   localparam int PERIOD = 600;
   int waited;
+  int count;
 
   apply_reset();
   setup_phases();
@@ -103,22 +109,24 @@ task automatic test_shed_12_to_3_then_load_step();
   wait_state(0, RAIL_RUN);
   settle();
   expect_count(0, 12, "before AUTO");
-  check(int'(dut.assigned_count[0]) == 12, $sformatf("assigned count %0d", dut.assigned_count[0]));
+  rd_expect(rail_reg(0, RREG_STATUS), 12 << 20, 32'h00F0_0000);
 
   request_step = (PERIOD * int'(recip(4'(12)))) >> 16;
   request_period = PERIOD;
   requests_expected = 12;
   watch_requests = 1'b1;
   window(0, 1300, 1800);
-  pwm_checks('1, 1'b1, 1'b1, 450, 900);
+  add_shed_monitor('1, PERIOD);
 
   // Shedding down to three
   wr(rail_reg(0, RREG_PHASE_CTRL), phase_ctrl_word(1'b1, DEBOUNCE, 12));
   commit(0);
   waited = 0;
-  while (dut.active_count[0] != 3 && waited < 200 * PERIOD) begin
-    @(posedge clk);
-    waited++;
+  count = 12;
+  while (count != 3 && waited < 200 * PERIOD) begin
+    read_active_count(0, count);
+    cycles(20);
+    waited += 23;
   end
   expect_count(0, 3, "after shedding at light load");
   $display("shed 12 to 3 in %0d cycles", waited);
@@ -129,8 +137,7 @@ task automatic test_shed_12_to_3_then_load_step();
   expect_count(0, 3, "inside the add debounce");
   cycles(150000);
   expect_count(0, 5, $sformatf("load %0.0f A", HEAVY_AMPS));
-  check(dut.rail_state[0] == RAIL_RUN && dut.prot_state[0] == PROT_NORMAL,
-        $sformatf("rail state %0d prot state %0d", dut.rail_state[0], dut.prot_state[0]));
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the load step");
   $display("rail 0 between %0.4f and %0.4f V", vout_min[0], vout_max[0]);
   window_off(0);
   watch_requests = 1'b0;
@@ -159,7 +166,6 @@ task automatic share_with_count(input int count, input real fraction, output rea
   wait_state(0, RAIL_RUN);
   settle(20000);
   expect_count(0, count, "before sharing");
-  pwm_checks(mask, 1'b1, 1'b0);
 
   // Sharing on from zero trims
   wr(rail_reg(0, RREG_SHARE), share_word(1'b1));
@@ -181,7 +187,6 @@ task automatic share_with_count(input int count, input real fraction, output rea
   end
   for (int p = count; p < NUM_PHASES; p++)
     check(!stage_en[p], $sformatf("N %0d: phase %0d enabled beyond PHASE_MAX", count, p));
-  pwm_checks(mask, 1'b0, 1'b0);
   $display("sharing N %0d load %0.0f A: worst phase %0.2f%% of rating from the mean", count, load, 100.0 * worst);
 endtask
 
@@ -206,6 +211,7 @@ task automatic test_min_duty_2mhz_no_false_dead();
   int high_cycles;
   real on_time;
   logic [NUM_PHASES-1:0] mask;
+  logic [NUM_PHASES-1:0] isolated;
   mask = lowest_phases(6);
 
   ripple = (VIN - VOUT) / (INDUCTANCE * (1.0 + MISMATCH)) * real'(ON_COUNTS) * TIME_STEP / AMP_PER_CODE;
@@ -225,7 +231,6 @@ task automatic test_min_duty_2mhz_no_false_dead();
   wait_state(0, RAIL_RUN);
   settle(20000);
   window(0, 1300, 1800);
-  pwm_checks(mask, 1'b1, 1'b1);
 
   // On-time of phase 0 over 16 periods
   high_cycles = 0;
@@ -238,19 +243,18 @@ task automatic test_min_duty_2mhz_no_false_dead();
   check(on_time >= real'(MIN_ON) && on_time <= real'(ON_COUNTS + 4), $sformatf("on-time %0.2f counts, not near MIN_ON", on_time));
 
   // Long run, no isolation
-  for (int k = 0; k < 400; k++) begin
-    cycles(PERIOD);
-    if ((dut.isolated & mask) != '0) break;
-  end
-  check((dut.isolated & mask) == '0, $sformatf("healthy phases isolated: %03h", dut.isolated & mask));
+  arm_irq(1 << IRQ_PHASE_ISO_BIT);
+  for (int k = 0; k < 400 && !irq; k++) cycles(PERIOD);
+  read_isolated(isolated);
+  check((isolated & mask) == '0, $sformatf("healthy phases isolated: %03h", isolated & mask));
   for (int p = 0; p < 6; p++) expect_isolated(p, 1'b0, "after 400 periods");
-  check(dut.rail_state[0] == RAIL_RUN, $sformatf("rail state %0d", dut.rail_state[0]));
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after 400 periods");
 
   // The same settings catch a real dead phase
-  pwm_checks(mask, 1'b0, 1'b0);
   u_plant.dead[VICTIM] = 1'b1;
   cycles(2 * PERIOD);
-  check(dut.isolated[VICTIM], $sformatf("dead phase %0d not isolated within two periods", VICTIM));
+  check(!pwm_high[VICTIM] && !pwm_low[VICTIM] && !stage_en[VICTIM],
+        $sformatf("dead phase %0d not isolated within two periods", VICTIM));
   u_plant.dead[VICTIM] = 1'b0;
   cycles(PERIOD);
   expect_isolated(VICTIM, 1'b1, "after the dead phase");
@@ -281,7 +285,6 @@ task automatic dead_phase_at(input int period, input int quarter);
     commit(0);
   end
   wr(REG_DEAD_CFG, (16 << 16) | 10);
-  pwm_checks(mask, 1'b1, 1'b0);
   u_plant.set_load(0, 60.0, 0.0);
   enable_rail(0);
   wait_state(0, RAIL_RUN);
@@ -290,9 +293,8 @@ task automatic dead_phase_at(input int period, input int quarter);
   window(0, 1480, 1720);
 
   // Failure at the chosen point
-  wait (dut.master_count[0] == 11'(quarter * period / 4));
+  wait_grid(0, quarter * period / 4);
   injected = u_trace.cycle;
-  pwm_checks(mask, 1'b0, 1'b0);
   u_plant.dead[VICTIM] = 1'b1;
 
   // Off within two periods and held off from then on
@@ -312,7 +314,6 @@ task automatic dead_phase_at(input int period, input int quarter);
   // Re-interleaved within four periods, then one pulse per period
   while (u_trace.cycle < injected + 4 * period) @(posedge clk);
   check_reinterleaved(rest, period);
-  pwm_checks(rest, 1'b1, 1'b0);
   check_reinterleaved(rest, period);
   cycles(4 * period);
   check_reinterleaved(rest, period);
@@ -321,8 +322,7 @@ task automatic dead_phase_at(input int period, input int quarter);
   u_plant.dead[VICTIM] = 1'b0;
   cycles(10 * period);
   expect_isolated(VICTIM, 1'b1, $sformatf("P %0d quarter %0d", period, quarter));
-  check(dut.rail_state[0] == RAIL_RUN && dut.prot_state[0] == PROT_NORMAL,
-        $sformatf("rail state %0d prot state %0d", dut.rail_state[0], dut.prot_state[0]));
+  expect_state(0, RAIL_RUN, PROT_NORMAL, $sformatf("P %0d quarter %0d", period, quarter));
   window_off(0);
   hold_off[VICTIM] = 1'b0;
   wr(REG_PHASE_ISO, 1 << VICTIM);
