@@ -2,21 +2,60 @@
 BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
+COVERAGE ?=
+TEST_JOBS ?= $(JOBS)
+# The coverage build compiles at -O0, because its largest C++ unit takes most of half an hour at -O1
+TEST_CXX_OPT ?= -O1
+FORMAL_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(JOBS)
+
+# Job budget of the checks that run side by side in CI
+CI_FORMAL_JOBS := $(shell [ $(JOBS) -ge 8 ] && echo 2 || echo 1)
 
 FILELIST := rtl/nvr.f
+RTL_SOURCES := $(sort $(wildcard rtl/*.sv))
+COVERAGE_FLAG := $(if $(COVERAGE),--coverage)
 TOP := nvr_top
 PARAMS_large := -GNUM_RAILS=2 -GNUM_PHASES=12
 PARAMS_small := -GNUM_RAILS=1 -GNUM_PHASES=4
 BUILDS := large small
 
-.PHONY: all ci lint elab test test-header test-model test-units test-top formal mutants mutants-draw synth clean
+.PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top coverage \
+	formal mutants mutants-draw synth pnr gls clean
 
 all: lint elab test
 
-ci: lint elab test mutants
+# Per-landing CI. The coverage run holds the only run of the tests. It runs alone because its two
+# testbench builds take most of the memory, and the proofs then run next to the mutants. Every
+# target runs even when an earlier one fails, so one run reports them all.
+ci:
+	@status=0; \
+	$(MAKE) -k lint elab || status=1; \
+	$(MAKE) -k ci-checks-coverage || status=1; \
+	$(MAKE) -k -j2 -Otarget ci-checks-formal ci-checks-mutants || status=1; \
+	exit $$status
+
+ci-checks-coverage:
+	$(MAKE) coverage TEST_JOBS=$(JOBS)
+
+ci-checks-formal:
+	$(MAKE) formal FORMAL_JOBS=$(CI_FORMAL_JOBS)
+
+ci-checks-mutants:
+	$(MAKE) mutants MUTANT_JOBS=$(JOBS)
 
 # Lint with Verilator and slang on each shipped build
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every RTL file must be in Verible's default format
+lint-format:
+	@failed=0; \
+	for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1; status=$$?; \
+	  if [ $$status -eq 1 ]; then echo "$$file differs from verible-verilog-format"; failed=1; \
+	  elif [ $$status -ne 0 ]; then echo "$$file: verible-verilog-format failed ($$status)"; failed=1; fi; \
+	done; \
+	exit $$failed
 
 lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) rtl/nvr_lint.vlt -f $(FILELIST)
@@ -39,21 +78,33 @@ test-model:
 	bash dv/model/run_checks.sh
 
 test-units:
-	bash dv/unit/run_units.sh $(BUILD)/unit
+	bash dv/unit/run_units.sh $(BUILD)/unit $(COVERAGE_FLAG)
 
 test-top:
-	$(PYTHON) dv/run_top.py $(BUILD)/top --build large --build small -j $(JOBS)
+	$(PYTHON) dv/run_top.py $(BUILD)/top --build large --build small -j $(TEST_JOBS) --cxx-opt=$(TEST_CXX_OPT) $(COVERAGE_FLAG)
 
-# Proofs, run outside the per-landing CI
+# The tests once more, built with coverage, then the merged figures against their targets
+coverage:
+	$(MAKE) test BUILD=$(BUILD)/coverage COVERAGE=1 TEST_CXX_OPT=-O0
+	$(PYTHON) scripts/coverage.py $(BUILD)/coverage
+
+# Every proof, each task in its own job
 formal:
-	$(PYTHON) scripts/run_formal.py --out $(BUILD)/formal dv/formal/*.sby
+	$(PYTHON) scripts/run_formal.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) dv/formal/*.sby
 
-# Deliberate one-line faults from the committed table
+# Deliberate one-line faults from the committed table, two cores per row
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --out $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+# Layout of the small build unit by unit, and the gate-level checks, outside the per-landing CI
+pnr:
+	bash syn/run_pnr.sh $(BUILD)/pnr
+
+gls:
+	bash syn/run_gls.sh $(BUILD)/gls
 
 clean:
 	rm -rf $(BUILD)

@@ -4,11 +4,13 @@
 import argparse
 import concurrent.futures
 import hashlib
+import os
 import random
 import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -56,31 +58,32 @@ SKIP_LINE = re.compile(
 
 EQUIV_SBY = """[options]
 mode prove
+depth {depth}
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS {files} nvr_mutant_equiv.sv --top nvr_mutant_equiv
+read_slang -DSYNTHESIS {params} --top nvr_mutant_equiv {files}
 prep -top nvr_mutant_equiv
+setundef -zero
 
 [files]
 {paths}
-nvr_mutant_equiv.sv {harness}
 """
 
 PORT = re.compile(r"^\s*(input|output)\s+(.*?)\b(\w+)\s*,?\s*$")
+REGISTER = re.compile(r"^  logic\b[^;=(]*?\b(\w+_r)\s*;")
 
-KILL_MARK = {
-    "unit": r"^[0-9]+ passed, [1-9][0-9]* failed",
-    "top": r"^FAIL {name}\.",
+# Equivalence proofs run at the rail count of each build and four phases
+BUILD_PARAMS = {
+    "large": "-GNUM_RAILS=2 -GNUM_PHASES=4",
+    "small": "-GNUM_RAILS=1 -GNUM_PHASES=4",
 }
 
-TESTS = {
-    "unit": "bash dv/unit/run_units.sh {build} {name}",
-    "top": "{python} dv/run_top.py {build} --build large -j 1 {name}",
-}
-
+TOP_TEST = "{python} dv/run_top.py {build} --build {size} -j 2 --cxx-opt=-O0 {name}"
+UNIT_TEST = "bash dv/unit/run_units.sh {build} {name}"
+UNIT_RESULT = re.compile(r"^([0-9]+) passed, ([0-9]+) failed", re.MULTILINE)
 
 def read_table(path):
     rows = []
@@ -212,103 +215,297 @@ def draw(args):
     write_table(table, rows)
 
 
+def locate(row, lines):
+    """Index of the row's line. Edits above it may have moved it, so we take the nearest copy."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        return None
+    return min(found, key=lambda index: abs(index - number))
+
+
 def apply_mutant(row, tree):
     target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # The line may have moved; it counts as gone only if its text is not there once
-        found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
-            return False
-        index = found[0]
+    index = locate(row, lines)
+    if index is None:
+        return None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return True
+    return index + 1
 
 
-def equiv_harness(tree, module, work):
-    """Miter of the product module against its mutated copy, from reset."""
-    source = (tree / "rtl" / f"{module}.sv").read_text()
-    header = source.split(f"module {module}", 1)[1].split(");", 1)[0]
+def copy_tree(source, target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(source, target, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+
+
+def top_size(source, name):
+    """Large unless the test runs only on the small build. Every mutated line is live in the
+    large build except code for a one-rail build, and those rows carry an equivalence proof."""
+    sys.path.insert(0, str(source / "dv"))
+    import run_top  # noqa: E402
+    sys.path.pop(0)
+    for test in run_top.TESTS:
+        if test.name == name:
+            return "large" if "large" in test.builds else "small"
+    return None
+
+
+def module_parameters(source_text, module):
+    header = source_text.split(f"module {module}", 1)[1].split(")", 1)[0]
+    return re.findall(r"parameter\s+int\s+(\w+)", header)
+
+
+def module_registers(rtl, module, sizes, prefix=""):
+    """Register paths of a module and of its nvr_ submodules, outside the simulation checks.
+    Generate loops of the form for (genvar g = 0; g < PARAMETER; ...) are unrolled."""
+    registers = []
+    scope = []
+    in_checks = False
+    for text in (rtl / f"{module}.sv").read_text().splitlines():
+        in_checks = (in_checks or text.startswith("`ifndef SYNTHESIS")) and not text.startswith("`endif")
+        if in_checks:
+            continue
+        loop = re.match(r"^\s*for \(genvar (\w+) = 0; \1 < (\w+);.*begin : (\w+)", text)
+        if loop:
+            scope.append((len(text) - len(text.lstrip()), loop.group(3), sizes.get(loop.group(2), 1)))
+            continue
+        if scope and text.strip() == "end" and len(text) - len(text.lstrip()) == scope[-1][0]:
+            scope.pop()
+            continue
+        paths = [prefix]
+        for _, name, count in scope:
+            paths = [f"{path}{name}[{index}]." for path in paths for index in range(count)]
+        match = REGISTER.match(text)
+        if match and not scope:
+            registers.append(prefix + match.group(1))
+        instance = re.match(r"^\s*(nvr_\w+)\s+(?:#\(.*)?(u_\w+)\s*\(", text)
+        if instance and (rtl / f"{instance.group(1)}.sv").exists():
+            for path in paths:
+                registers += module_registers(rtl, instance.group(1), sizes, f"{path}{instance.group(2)}.")
+    return registers
+
+
+def structural_equiv(tree, source, module, build, work, timeout):
+    """Yosys equivalence of the product module and its mutated copy, matched by names, for faults
+    that keep reset values. Both start from the same state, so this covers every state reached from
+    reset. A one-rail build ties the phase-to-rail map to zero as in equiv_harness."""
+    product = (source / "rtl" / f"{module}.sv").read_text()
+    header = product.split(f"module {module}", 1)[1].split(");", 1)[0]
+    ports = [match.group(3) for match in (PORT.match(text.split("//", 1)[0]) for text in header.splitlines()) if match]
+    parameters = module_parameters(product, module)
+    sizes = dict(re.findall(r"-G(\w+)=(\d+)", BUILD_PARAMS[build]))
+    overrides = ""
+    if parameters:
+        overrides = " #(" + ", ".join(f".{name}({sizes.get(name, 1)})" for name in parameters) + ")"
+
+    def fixed(kind):
+        for name in parameters:
+            kind = re.sub(rf"\b{name}\b", str(sizes.get(name, 1)), kind)
+        return kind
+
+    lines = []
+    for side, name in (("gold", module), ("gate", f"{module}_mutant")):
+        connections = []
+        for port in ports:
+            tied = build == "small" and port == "i_phase_rail"
+            connections.append(f".{port}({chr(39) + '0' if tied else port})")
+        lines += [f"module nvr_mutant_{side}", "  import nvr_pkg::*;", "(",
+                  ",\n".join(f"  {fixed(kind)} {name}" for kind, name in wrapper_ports(product, module)), ");",
+                  f"  {name}{overrides} u_dut (", "    " + ",\n    ".join(connections), "  );", "endmodule", ""]
+    (work / "nvr_mutant_wrap.sv").write_text("\n".join(lines))
+    rtl = source / "rtl"
+    files = [rtl / "nvr_pkg.sv"] + sorted(rtl.glob("nvr_*_pkg.sv"))
+    files += [path for path in sorted(rtl.glob("nvr_*.sv")) if path not in files and path.name != "nvr_top.sv"]
+    mutated = (tree / "rtl" / f"{module}.sv").read_text()
+    (work / "mutant.sv").write_text(mutated.replace(f"module {module}", f"module {module}_mutant", 1))
+    files += [work / "mutant.sv", work / "nvr_mutant_wrap.sv"]
+    script = (f"read_slang -DSYNTHESIS {' '.join(str(path) for path in files)} "
+              "--top nvr_mutant_gold --top nvr_mutant_gate; "
+              "proc; setattr -mod -unset top; flatten; memory; opt_clean; setundef -zero; "
+              "equiv_make nvr_mutant_gold nvr_mutant_gate equiv; hierarchy -top equiv; "
+              "equiv_struct; equiv_simple -seq 4; equiv_induct -seq 4; equiv_status -assert")
+    return run_command(f"yosys -q -l {work / 'structural.log'} -p '{script}'", work, timeout)
+
+
+def wrapper_ports(product, module):
+    header = product.split(f"module {module}", 1)[1].split(");", 1)[0]
+    result = []
+    for text in header.splitlines():
+        match = PORT.match(text.split("//", 1)[0])
+        if match:
+            result.append((f"{match.group(1)} {match.group(2).strip()}", match.group(3)))
+    return result
+
+
+def equiv_harness(tree, source, module, build, work):
+    """Miter of the product module against its mutated copy, from reset. Besides the outputs, every
+    register of the module scope must match except in the cycle after a reset, which makes the
+    miter provable by induction. In a one-rail build the phase-to-rail map is held at zero, which
+    the nvr_ctrl proof and its own assertion show, so the miter assumes it."""
+    product = (source / "rtl" / f"{module}.sv").read_text()
+    mutated = tree / "rtl" / f"{module}.sv"
+    mutated.write_text(mutated.read_text().replace(f"module {module}", f"module {module}_mutant", 1))
+    header = product.split(f"module {module}", 1)[1].split(");", 1)[0]
     inputs, outputs = [], []
     for text in header.splitlines():
         match = PORT.match(text.split("//", 1)[0])
         if match:
             (inputs if match.group(1) == "input" else outputs).append((match.group(2).strip(), match.group(3)))
-    mutant = tree / "rtl" / f"{module}.sv"
-    mutant.write_text(source.replace(f"module {module}", f"module {module}_mutant", 1))
-    lines = ["module nvr_mutant_equiv", "  import nvr_pkg::*;", "("]
+    parameters = module_parameters(product, module)
+    sizes = dict(re.findall(r"-G(\w+)=(\d+)", BUILD_PARAMS[build]))
+    registers = module_registers(source / "rtl", module, {name: int(sizes.get(name, 1)) for name in parameters})
+    one_rail = build == "small"
+
+    lines = ["module nvr_mutant_equiv", "  import nvr_pkg::*;"]
+    if parameters:
+        lines += ["#(", ",\n".join(f"  parameter int {name} = 1" for name in parameters), ")"]
+    lines += ["("]
     lines += [f"  input {kind} {name}," for kind, name in inputs]
     lines[-1] = lines[-1].rstrip(",")
     lines += [");"]
     for side in ("gold", "gate"):
         lines += [f"  {kind} {side}_{name};" for kind, name in outputs]
+    overrides = ""
+    if parameters:
+        overrides = " #(" + ", ".join(f".{name}({name})" for name in parameters) + ")"
     for side, name in (("gold", module), ("gate", f"{module}_mutant")):
         ports = [f".{port}({port})" for _, port in inputs] + [f".{port}({side}_{port})" for _, port in outputs]
-        lines += [f"  {name} u_{side} (", "    " + ",\n    ".join(ports), "  );"]
-    lines += ["  logic started = 1'b0;", "  always_ff @(posedge i_clk) started <= 1'b1;",
-              "  always_comb if (!started) assume (!i_rst_n);", "  always_comb if (started) begin"]
-    lines += [f"    assert ({'gold_' + name} == {'gate_' + name});" for _, name in outputs]
-    lines += ["  end", "endmodule"]
+        lines += [f"  {name}{overrides} u_{side} (", "    " + ",\n    ".join(ports), "  );"]
+    lines += [
+        "  logic started_r = 1'b0;",
+        "  logic after_reset_r = 1'b0;",
+        "  always_ff @(posedge i_clk) begin",
+        "    started_r <= 1'b1;",
+        "    after_reset_r <= !i_rst_n;",
+        "  end",
+        "  always_comb begin",
+        "    if (!started_r) assume (!i_rst_n);",
+    ]
+    if one_rail and any(name == "i_phase_rail" for _, name in inputs):
+        lines += ["    assume (i_phase_rail == '0);"]
+    lines += ["    if (started_r) begin"]
+    lines += [f"      assert (gold_{name} == gate_{name});" for _, name in outputs]
+    lines += ["    end", "    if (started_r && !after_reset_r) begin"]
+    lines += [f"      assert (u_gold.{name} == u_gate.{name});" for name in registers]
+    lines += ["    end", "  end", "endmodule"]
     (work / "nvr_mutant_equiv.sv").write_text("\n".join(lines) + "\n")
+
     # Product sources by name, then the mutated copy
-    files = [ROOT / "rtl" / "nvr_pkg.sv"] + sorted((ROOT / "rtl").glob("nvr_*_pkg.sv"))
-    files += [path for path in sorted((ROOT / "rtl").glob("nvr_*.sv")) if path not in files and path.name != "nvr_top.sv"]
-    sources = [(path.name, path) for path in files] + [("mutant.sv", mutant)]
+    rtl = source / "rtl"
+    files = [rtl / "nvr_pkg.sv"] + sorted(rtl.glob("nvr_*_pkg.sv"))
+    files += [path for path in sorted(rtl.glob("nvr_*.sv")) if path not in files and path.name != "nvr_top.sv"]
+    sources = [(path.name, path) for path in files] + [("mutant.sv", mutated),
+                                                       ("nvr_mutant_equiv.sv", work / "nvr_mutant_equiv.sv")]
     (work / "equiv.sby").write_text(
-        EQUIV_SBY.format(files=" ".join(name for name, _ in sources),
-                         harness=work / "nvr_mutant_equiv.sv",
+        EQUIV_SBY.format(depth=4,
+                         params=BUILD_PARAMS[build] if parameters else "",
+                         files=" ".join(name for name, _ in sources),
                          paths="\n".join(f"{name} {path}" for name, path in sources)))
 
 
-def run_one(row, out, timeout):
-    tree = out / row["id"] / "tree"
-    if tree.exists():
-        shutil.rmtree(tree)
-    shutil.copytree(
-        ROOT,
-        tree,
-        ignore=shutil.ignore_patterns(".git", "build", "__pycache__"),
-    )
-    if not apply_mutant(row, tree):
-        return row["id"], "line-gone", ""
-    build = out / row["id"] / "build"
-    check = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "nvr_top",
-         "-f", "rtl/nvr.f"],
-        cwd=tree,
-        capture_output=True,
-        text=True,
-    )
-    if check.returncode != 0:
-        return row["id"], "build-error", check.stderr[-400:]
-    kind, name = row["test"].split(":", 1)
-    if kind == "equiv":
-        build.mkdir(parents=True, exist_ok=True)
-        equiv_harness(tree, name, build)
-        command = f"sby -f -d {build / 'proof'} {build / 'equiv.sby'}"
-    else:
-        command = TESTS[kind].format(build=build, name=name, python=sys.executable)
+def run_command(command, cwd, timeout):
+    start = time.monotonic()
     try:
-        result = subprocess.run(command, shell=True, cwd=tree, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, shell=True, cwd=cwd, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return row["id"], "timeout", ""
-    output = result.stdout + result.stderr
-    if kind == "equiv":
-        status = "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not-proved"
-    elif result.returncode == 0:
-        status = "survived"
-    elif "build failed" not in output and re.search(KILL_MARK[kind].format(name=re.escape(name)), output, re.MULTILINE):
-        status = "killed"
+        return None, "", time.monotonic() - start
+    return result.returncode, result.stdout + result.stderr, time.monotonic() - start
+
+
+def run_baseline(job, out, timeout):
+    """The product tree against the same tests, so a kill never comes from a test that fails anyway."""
+    kind, size, names = job
+    source = out / "source"
+    build = out / "baseline" / f"{kind}-{size}"
+    if kind == "unit":
+        command = UNIT_TEST.format(build=build, name=names[0])
     else:
-        # A testbench that did not build or run is no kill
-        status = "error"
-    return row["id"], status, output[-400:]
+        command = TOP_TEST.format(python=sys.executable, build=build, size=size, name=" ".join(names))
+    code, output, elapsed = run_command(command, source, timeout)
+    (out / "baseline" / f"{kind}-{size}.log").write_text(output)
+    if kind == "unit":
+        result = UNIT_RESULT.findall(output)
+        good = code == 0 and bool(result) and result[-1][1] == "0"
+        return {(kind, size, names[0]): good}, elapsed
+    return {(kind, size, name): code is not None and f"PASS {name}.{size}" in output for name in names}, elapsed
+
+
+def run_one(row, out, timeout):
+    """One mutant on its own copy: status, the line it went to, the build, wall time and the tail."""
+    tree = out / row["id"] / "tree"
+    copy_tree(out / "source", tree)
+    line = apply_mutant(row, tree)
+    if line is None:
+        return "line-gone", None, "", 0.0, ""
+    build = out / row["id"] / "build"
+    build.mkdir(parents=True, exist_ok=True)
+    kind, name = row["test"].split(":", 1)
+
+    if kind == "equiv":
+        product = (out / "source" / "rtl" / f"{name}.sv").read_text()
+        sizes = ["large", "small"] if "NUM_RAILS" in module_parameters(product, name) else ["any"]
+        total = 0.0
+        for size in sizes:
+            work = build / size
+            work.mkdir(parents=True, exist_ok=True)
+            copy_tree(out / row["id"] / "tree", work / "tree")
+            build_size = size if size != "any" else "large"
+            code, output, elapsed = structural_equiv(work / "tree", out / "source", name, build_size, work, timeout)
+            total += elapsed
+            if code == 0:
+                continue
+            equiv_harness(work / "tree", out / "source", name, build_size, work)
+            code, output, elapsed = run_command(f"sby -f -d {work / 'proof'} {work / 'equiv.sby'}", work, timeout)
+            total += elapsed
+            (work / "proof.log").write_text(output)
+            if code is None:
+                return "timeout", line, size, total, ""
+            if code != 0 or "DONE (PASS" not in output:
+                return "not-proved", line, size, total, output[-600:]
+        return "equivalent", line, "+".join(sizes), total, ""
+
+    size = "unit" if kind == "unit" else top_size(out / "source", name)
+    if size is None:
+        return "no-test", line, "", 0.0, f"no test {name}"
+    if kind == "unit":
+        command = UNIT_TEST.format(build=build, name=name)
+    else:
+        command = TOP_TEST.format(python=sys.executable, build=build, size=size, name=name)
+    code, output, elapsed = run_command(command, tree, timeout)
+    (out / row["id"] / "run.log").write_text(output)
+    if code is None:
+        return "timeout", line, size, elapsed, ""
+    # A testbench that did not build is no kill
+    if "build failed" in output or "vector generation failed" in output:
+        return "error", line, size, elapsed, output[-600:]
+    if kind == "unit":
+        result = UNIT_RESULT.findall(output)
+        if not result:
+            return "error", line, size, elapsed, output[-600:]
+        return ("killed" if result[-1][1] != "0" else "survived"), line, size, elapsed, ""
+    if f"FAIL {name}.{size}" in output:
+        return "killed", line, size, elapsed, ""
+    if f"PASS {name}.{size}" in output:
+        return "survived", line, size, elapsed, ""
+    return "error", line, size, elapsed, output[-600:]
+
+
+def guarded(function, *arguments):
+    """A crash in the runner is a failed row, never a lost one."""
+    try:
+        return function(*arguments)
+    except Exception as error:  # noqa: BLE001
+        return None, f"{type(error).__name__}: {error}"
 
 
 def run(args):
+    wall = time.monotonic()
     rows = read_table(Path(args.table))
     selected = [row for row in rows if args.all or row["ci"] == "yes"]
     if args.only:
@@ -319,19 +516,68 @@ def run(args):
         print("no mutant rows selected")
         print("0 passed, 1 failed")
         return 1
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, out, args.timeout) for row in selected]
-        for future in concurrent.futures.as_completed(futures):
-            identifier, status, tail = future.result()
-            results[identifier] = (status, tail)
-    passed = failed = 0
+
+    # One snapshot of the tree for the baseline and every copy, because the tree may change
+    copy_tree(ROOT, out / "source")
+
+    # Baseline runs, one build per testbench and size
+    tests = {}
     for row in selected:
-        status, tail = results[row["id"]]
+        kind, name = row["test"].split(":", 1)
+        if kind == "unit":
+            tests.setdefault(("unit", name), set()).add(name)
+        elif kind == "top":
+            size = top_size(out / "source", name)
+            if size:
+                tests.setdefault(("top", size), set()).add(name)
+    baselines = [(kind, size, sorted(names)) for (kind, size), names in sorted(tests.items())]
+    (out / "baseline").mkdir(exist_ok=True)
+
+    # Rows that take longest go first, each with two cores
+    order = {"top": 0, "equiv": 1, "unit": 2}
+    queue = sorted(selected, key=lambda row: order.get(row["test"].split(":", 1)[0], 3))
+    # A top-level row peaks near 8 GiB (Verilator and two compile jobs), so memory can cap the rows
+    try:
+        memory = os.sysconf("SC_PHYS_PAGES") * os.sysconf("SC_PAGE_SIZE")
+    except (ValueError, OSError):
+        memory = 8 << 30
+    workers = max(1, min(args.jobs // 2, memory // (8 << 30)))
+    results = {}
+    reference = {}
+    failed_baselines = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        base_futures = [pool.submit(guarded, run_baseline, job, out, args.timeout) for job in baselines]
+        futures = {pool.submit(guarded, run_one, row, out, args.timeout): row for row in queue}
+        for future in concurrent.futures.as_completed(base_futures):
+            outcome, note = future.result()
+            if outcome is None:
+                print(f"baseline crashed: {note}")
+                failed_baselines += 1
+            else:
+                reference.update(outcome)
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            if result[0] is None:
+                result = ("error", None, "", 0.0, result[1])
+            results[futures[future]["id"]] = result
+            print(f"{futures[future]['id']} {result[0]} after {result[3]:.0f} s", flush=True)
+
+    passed = 0
+    failed = failed_baselines
+    for key, good in sorted(reference.items()):
+        print(f"baseline {key[0]}:{key[2]} {key[1]} {'pass' if good else 'FAIL'}")
+        failed += not good
+    for row in selected:
+        status, line, size, elapsed, tail = results[row["id"]]
+        kind, name = row["test"].split(":", 1)
+        size_key = name if kind == "unit" else size
+        if status == "killed" and not reference.get((kind, size_key, name), False):
+            status = "no-baseline"
         waived = status == "survived" and bool(row["waiver"])
         good = status in ("killed", "equivalent") or waived
         label = "waived" if waived else status
-        print(f"{row['id']} {row['unit']:6} {row['test']:32} {label}")
+        moved = f" (line {line})" if line and str(line) != row["line"] else ""
+        print(f"{row['id']} {row['unit']:6} {row['test']:36} {size:11} {label:12} {elapsed:6.0f} s{moved}")
         if not good and tail:
             print("    " + tail.strip().replace("\n", "\n    "))
         passed += good
@@ -340,9 +586,9 @@ def run(args):
     if waivers > 2:
         print(f"{waivers} waivers, at most 2 are allowed")
         failed += 1
+    print(f"wall time {time.monotonic() - wall:.0f} s with {workers} workers")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
-
 
 def main():
     parser = argparse.ArgumentParser()
@@ -359,7 +605,7 @@ def main():
     run_parser.add_argument("--table", default="dv/mutants.tsv")
     run_parser.add_argument("--out", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=4)
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=3600)
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--only", default="")
     args = parser.parse_args()
