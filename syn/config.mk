@@ -1,11 +1,21 @@
-# OpenROAD flow configuration for the large build on ASAP7
+# OpenROAD flow configuration for Neckar-VR on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME = nvr_top
+export DESIGN_NAME ?= nvr_top
 export DESIGN_NICKNAME = nvr_top
 
 export NVR_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(addprefix $(NVR_ROOT)/,$(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(NVR_ROOT)/rtl/nvr.f))
 export SDC_FILE = $(NVR_ROOT)/syn/constraints.sdc
+
+# Build selection, large for make synth, small for make pnr. A unit that lacks
+# NUM_PHASES ignores it.
+export NVR_BUILD ?= large
+ifeq ($(NVR_BUILD),small)
+export VERILOG_TOP_PARAMS = NUM_RAILS 1 NUM_PHASES 4
+else
+export VERILOG_TOP_PARAMS = NUM_RAILS 2 NUM_PHASES 12
+endif
+export FLOW_VARIANT = $(NVR_BUILD)_$(DESIGN_NAME)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -15,6 +25,11 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Hold is repaired with a margin because the flow repairs it on its own
+# parasitic estimate, and the fast corner with extracted parasitics came out a
+# few picoseconds short without one.
+export HOLD_SLACK_MARGIN ?= 20
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
