@@ -1091,7 +1091,9 @@ class TraceModel:
         target = rail.active["VTARGET"]
         self.slew_advance(rail, cycle)
         slew_done = rail.slew is not None and rail.slew[0] == target << 16
-        if rail.window_wide and uv_new <= value <= ov_new and slew_done:
+        # Samples in the commit cycle and the cycle after it do not narrow the window
+        after_commit = rail.last_commit is None or cycle - rail.last_commit >= 2
+        if rail.window_wide and uv_new <= value <= ov_new and slew_done and after_commit:
             rail.window_ov = ov_new
             rail.window_uv = uv_new
             rail.window_wide = False

@@ -297,8 +297,8 @@ endtask
 
 // The window narrows on the first sample inside the new window once the slew is done, but not on
 // a sample handed over in the commit cycle or the cycle after it. The commit is seen in the cycle
-// after the boundary (master count 0), so a strobe in the cycle of master count P - 2 is handed
-// over in the second cycle of the commit and must leave the union window in force.
+// after the boundary (master count 0), and a strobe three cycles before the commit is handed over
+// in the cycle after it, so it must leave the union window in force.
 task automatic test_window_narrow_after_commit();
   localparam int PERIOD = 600;
   apply_reset();
@@ -315,7 +315,7 @@ task automatic test_window_narrow_after_commit();
   wr(rail_reg(0, RREG_OV), (1600 << 16) | 1700);
   wait_boundary(0);
   wr(rail_reg(0, RREG_CTRL), (shadow[0][0] & 32'h3) | (1 << CTRL_COMMIT_BIT));
-  wait_grid(0, PERIOD - 3);
+  wait_grid(0, PERIOD - 4);
   vadc_external[0] <= 1'b1;
   inject_sample(0, 1600);
   cycles(40);
