@@ -51,21 +51,32 @@ The voltage ADC answers every ``o_vadc_start`` after its latency, or a test can 
 answer with recorded or out-of-range codes. Each current ADC runs free with its own interval (up
 to 16 cycles, phases may differ), conversion latency and zero offset. A test can force a code,
 silence an ADC, raise a stage fault flag, kill a stage (it stops switching) or short its high side.
+The output capacitor can be pre-charged to any voltage before a rail is enabled.
+
+The coefficients come from ``dv/tests/cases``. A test's rail set-up picks the file of its build
+and of the switching frequency nearest to its ``P`` (``coef_large_1m.txt`` for the large build at
+``P`` = 600, with 400 kHz, 1 MHz and 2 MHz as the choices). Where that file is missing the run
+prints a note and uses ``coef_default.txt``.
 
 Monitors
 ~~~~~~~~
 
-Monitors run in every test:
+The monitors look only at the ports, the plant and a mirror of the registers the test wrote. No
+net inside the design gives them an expected value or an exemption, so a wrong isolation or a
+wrong fault state in the design cannot silence a check. They keep the checks that hold in every
+mode:
 
 =====================  ========================================================================
 Monitor                Checks
 =====================  ========================================================================
-PWM, per phase         high and low never together, no drive with the enable low, dead time
-                       at least ``DEAD`` (exactly ``DEAD`` in normal modulation), ``MIN_ON``
-                       and ``MIN_OFF`` unless a fault forces the phase, at most one pulse per
-                       phase period, and on request no missing pulse and pulse widths within
-                       two counts of the traced duty times the period
-latency, per rail      every sample accepted in soft start or run gets its duty within 40 cycles
+PWM, per phase         high and low never together, no drive with the enable low, at least
+                       ``DEAD`` cycles of off between high and low, and no two rising edges
+                       closer than half of the shortest period ``P - P/4``, which would put two
+                       pulses in one period
+add and shed           on request, rising edges of every watched phase between ``3P/4`` and
+                       ``3P/2`` apart, so a double or a missing pulse at an add, a shed or the
+                       re-interleaving after it shows
+latency, per rail      every duty has its sample at most 40 cycles earlier, in order
 reset                  PWM, enables, requests, duty strobes, IRQ, PREADY and PSLVERR low from
                        the first edge of reset
 window, per rail       plant output inside the OV/UV window a test sets
@@ -73,16 +84,26 @@ plant                  low side never driven across a shorted high side
 APB driver             exactly one wait state on every transfer
 =====================  ========================================================================
 
-The settings the monitors need (period, dead time, minimum times) come from a mirror of the
-registers the test wrote, moved to the active copy when the design commits. A pulse in a period
-that starts within four cycles of a period commit may fit either length, so the width check
-accepts both there and leaves the exact rule to the model. Pulses that a fault forces (isolation,
-crowbar, overcurrent cut, rail off) are exempt from the minimum-time and width checks.
+The checks that need an exemption are made by the model from its own predictions: exactly
+``DEAD`` in normal modulation, ``MIN_ON`` and ``MIN_OFF``, the pulse width against the duty and
+the on-time, and a duty for every sample the rail should take. Every test that used to rely on
+them in the testbench runs with the model.
+
+A commit of a rail that is on moves at a boundary that the mirror does not see exactly. The mirror
+keeps the requested copy beside the active one until a ``STATUS`` read shows the commit done, and
+in between the monitors take the smaller period and dead time of the two. The period boundaries
+that tests use to time their stimulus come from the port grid: the first ``o_vadc_start`` after
+``EN`` belongs to master count 0, and so does every ``S``-th request after it.
 
 Most tests bring a rail up with a soft start of about 60,000 cycles (``SLEW`` 1748) and UV at
 1300 codes, and wait 40,000 cycles (150,000 in the small build) before they open a tight window.
-The default coefficients settle slowly after soft start and after load steps, and a faster ramp
-leaves the output far enough behind the target to trip UV when the rail enters run.
+The wait prints when the output entered 1% of the target for good. It stays a fixed wait,
+because with the present coefficient sets the output takes 41,000 to 46,000 cycles after the
+rail enters run to settle to 1% in the large build at 1 MHz.
+
+After a load step, and after the soft start of the pre-bias, shedding and phase-add tests, a
+settling check waits until the plant output has stayed within 1% of the target for 6,000
+cycles. It fails when that takes more than 60,000 cycles (100 us), and it prints the time taken.
 
 Trace and model
 ~~~~~~~~~~~~~~~
@@ -94,6 +115,8 @@ events are APB writes and reads, voltage strobes, trimmed samples with the slewe
 currents, duties, commits, rail state and phase count changes, PWM and stage fault changes, and
 resets. The runner passes the trace of each test that asks for it to ``dv/model/compare.py``,
 which predicts every duty bit-exactly and checks pulses, faults and counts at transaction level.
+The trimmed samples, slewed targets, rail currents, commits, rail states and counts are taken from
+nets inside ``nvr_top``. They go to the trace only, and no testbench check uses them.
 
 Running the tests
 ~~~~~~~~~~~~~~~~~
@@ -112,8 +135,8 @@ soft_start_regulates                    one rail soft-starts to 0.8 V and holds 
 load_steps_and_slew                     load steps, a ramp and two voltage slews inside the window
 duty_clamp_windup                       duty held at DMAX while the output cannot reach its target,
                                         recovery without overshoot after the release
-freq_change_n4, freq_change_n12         period commits 1500 to 300 and back in mid-period, pulse widths
-                                        and one pulse per period, no pulse dropped
+freq_change_n4, freq_change_n12         period commits 1500 to 300 and back in mid-period, no two pulses
+                                        in one period, widths and dropped pulses checked by the model
 bank_swap_coef_writes                   coefficient writes to both banks around swap boundaries
 rail_isolation_busy, _idle, _bit_exact  rail 1 through add and shed, load steps, a bank swap, slews, a
                                         stage fault and an OV; rail 0's trace lines identical to a run
@@ -194,11 +217,11 @@ irq_events                         large, small  Every interrupt bit is set by i
 irq_clear_meets_event              large, small  A W1C of commit done is swept over 17 cycles around the boundary
                                                  that completes the commit. The bit always reaches ``o_irq``, so a
                                                  clear in the cycle of the event never wins.
-telemetry                          large, small  ``TELEM_V`` and ``TELEM_I`` equal the exponential average of the
-                                                 trimmed samples and rail currents bit for bit, with a voltage
-                                                 trim and a shift of 3. They match the plant within 4 codes and
-                                                 3% plus 1 A, ``CURRENT`` of each phase within 1 A, and the
-                                                 active, assigned and healthy counts follow the map.
+telemetry                          large, small  ``TELEM_V`` equals the exponential average of the trimmed samples
+                                                 bit for bit, with a voltage trim and a shift of 3, and the model
+                                                 checks ``TELEM_I``. They match the plant within 4 codes and 3%
+                                                 plus 1 A, ``CURRENT`` of each phase within 1 A, and the active,
+                                                 assigned and healthy counts follow the map.
 droop_and_boost                    large         With a load line of 4096 (0.5 mOhm) the output settles at the
                                                  target less the droop of the plant current within 6 codes at
                                                  10, 60 and 25 A, boost acts on the steps, duties are bit-exact.
@@ -214,13 +237,66 @@ shed_and_phase_loss_four           small         Automatic add and shed on four 
                                                  periods, the rest are re-interleaved within four, and the add
                                                  level brings in the spare phase.
 freq_change_one_pulse_per_period   large, small  ``P`` commits 600 to 660 and back, 660 to 1500, and 1500 to 300
-                                                 and back twice, at N of 4 and 12. Every period of every phase has
-                                                 exactly one pulse and none is skipped.
+                                                 and back twice, at N of 4 and 12. No period has two pulses, and
+                                                 from three long periods after each commit the rising edges of
+                                                 every phase are ``3P/4`` to ``5P/4`` apart, so none is skipped.
+                                                 The model checks the periods around each commit.
 reset_mid_hiccup_and_commit        large, small  Reset in mid-hiccup, mid-crowbar and mid-commit, each with a read
                                                  or write in the first cycle after reset. The rail never restarts
                                                  by itself, the log, counters and commit are cleared, and the
                                                  shadow write in the first cycle is kept.
+prebias_start_30, _90              large, small  The output is pre-charged to 30% and 90% of 0.8 V with no load.
+                                                 Soft start takes the time the slew needs from the pre-charge
+                                                 (within 1,000 cycles), drives no low side, lets the output fall
+                                                 by at most 20 codes (10 mV) and trips nothing. The rail then
+                                                 settles and takes a step to 25% of the rating.
+prebias_above_target               large, small  A pre-charge of 1700 codes, between the target and OV, without
+                                                 load: no crowbar, run after the time the slew down needs, and
+                                                 the output pulled to the target (a ramp down sinks).
+prebias_above_ov                   large, small  A pre-charge of 1840 codes trips OV on the first sample. After
+                                                 the crowbar and the hiccup the restart reaches run, with the OV
+                                                 as the only record.
+prebias_hiccup_restart             large, small  One OV sample on a running rail without load, with the crowbar
+                                                 held to a release code of 1560. The restart into the charged
+                                                 output drives no low side, falls by at most 20 codes and reaches
+                                                 run without a second fault.
+iadc_clip_recovery                 large, small  Every phase of the rail clipped at 0 and at 1023 for six periods,
+                                                 then released in one cycle and phase by phase over 200 cycles (a
+                                                 third of the period). Averages hold while clipped and follow the
+                                                 plant after, and nothing is isolated or logged.
+ov_crowbar_vadc_silent_hiccup,     large, small  One OV sample, then the voltage ADC stops answering. The crowbar
+_latch                                           ends at the ADC timeout of the next request, the phases go off,
+                                                 ``FAULT_STATUS`` shows the timeout, the log holds OV and then the
+                                                 timeout, and the rail fault interrupt is set. The rail restarts
+                                                 by itself in hiccup, and only after a fault clear with
+                                                 ``LATCH_MODE``.
+shed_then_full_load_400k, _2m      large, small  With every phase of the build on the rail, 25% of the rating
+                                                 sheds to ``PHASE_MIN`` (3 of 12, 1 of 4). A step to the full
+                                                 rating (40 A per phase) with ``FAST_LEVEL`` at 16 codes keeps the
+                                                 output inside 1300 to 1800 codes, settles within 1%, and ends
+                                                 with every phase active.
+fast_add_and_hold                  large, small  A single sample 60 codes below the target adds nothing with
+                                                 ``FAST_LEVEL`` 0. With ``FAST_LEVEL`` 40 it adds every healthy
+                                                 unused phase up to ``PHASE_MAX`` in one cycle, 5 to 12 cycles
+                                                 after its strobe. At light load the first shed comes after
+                                                 ``FAST_HOLD`` (20) boundaries and within 5 more.
+sized_add                          large, small  After shedding, a step to 200 A (100 A in the small build) adds
+                                                 the phases the current calls for (5 of 12, 3 of 4) in one update
+                                                 once the debounce is met, and the output settles within 1%.
+uv_count_consecutive               small         With ``UV_COUNT`` 4 a dip of three answered samples below UV is
+                                                 no fault and a dip of four faults the rail into hiccup.
+window_narrow_after_commit         small         A narrower OV is committed with the target unchanged. A sample
+                                                 inside the new window handed over in the cycle after the
+                                                 commit does not narrow the window, so a later sample between
+                                                 the new and the old OV code trips nothing. Once plant samples
+                                                 have narrowed it, ``WINDOW`` reads the new code and the same
+                                                 sample crowbars.
 =================================  ============  ================================================================
+
+The add and shed monitor runs in every test that adds or sheds phases: ``shedding_ramp``,
+``shed_during_slew``, ``shed_and_isolate_same_cycle``, ``last_phase_fault_replaced``,
+``rail_isolation_busy`` (rail 1 while it adds and sheds), ``shed_and_phase_loss_four``,
+``shed_12_to_3_then_load_step`` and the last four rows above.
 
 Both rails faulting in the same cycle and all twelve stage faults in one cycle are covered by
 ``fault_log_burst``.
@@ -254,97 +330,151 @@ Reference model
 
 The reference model (``dv/model/nvr_model.py``) is a transaction-level Python model of both
 builds, written from the interface specification alone. The top-level testbench writes a trace of
-what it sees at the ports and at a few unit boundaries, and ``compare.py`` replays the trace
-through the model after every test marked for it. Any mismatch fails the test.
+what it sees at the ports, and ``compare.py`` replays the trace through the model after every
+test marked for it. Any mismatch fails the test.
 
 Trace events
 ~~~~~~~~~~~~
 
-Each line is one event with its cycle, counted from the end of the last reset.
+Each line is one event with its cycle, counted from the end of the last reset. Current samples
+are by far the most frequent lines (about one per cycle in the large build), so their lines are
+kept to four short fields. In ``soft_start_regulates`` (large build, 132,000 cycles) the trace has
+143,000 lines and 2.1 MB, and 92% of the lines are current samples. Writing the whole trace adds
+about 2% to the CPU time of the simulation, and the replay takes about 1 s of CPU, half of it for
+the current samples. The longest traces we ran (``shedding_ramp`` and ``phase_loss_dead_phase``)
+are about 13 MB and replay in 9 to 13 s.
 
-=====  ==============================================  =============================
-Event  Meaning                                         Fields
-=====  ==============================================  =============================
-W      APB write completes                             address, data, strobes, error
-R      APB read completes                              address, data, error
-V      voltage ADC strobe                              rail, raw code
-E      trimmed sample handed to the compensator        rail, trimmed code, target
-I      rail current of a boundary                      rail, current
-D      duty trace                                      rail, duty
-C      new active settings visible                     rail
-S      rail state changes                              rail, state
-N      active count changes                            rail, count
-P      stage outputs change                            phase, high, low, enable
-G      stage fault flag changes                        phase, flag
-X      reset asserted                                  none
-=====  ==============================================  =============================
+=====  ==============================================  =============================  ==========
+Event  Meaning                                         Fields                         Source
+=====  ==============================================  =============================  ==========
+W      APB write completes                             address, data, strobes, error  ports
+R      APB read completes                              address, data, error           ports
+Q      voltage conversion request                      rail                           ports
+V      voltage ADC strobe                              rail, raw code                 ports
+A      current ADC strobe                              phase, raw code                ports
+D      duty trace                                      rail, duty                     ports
+P      stage outputs change                            phase, high, low, enable       ports
+G      stage fault flag changes                        phase, flag                    ports
+X      reset asserted                                  none                           ports
+E      trimmed sample handed to the compensator        rail, trimmed code, target     alignment
+I      rail current of a boundary                      rail, current                  alignment
+N      active count changes                            rail, count                    alignment
+C      new active settings visible                     rail                           design
+S      rail state changes                              rail, state                    design
+=====  ==============================================  =============================  ==========
+
+The model computes the trimmed code, the slewed target, the rail current and the active count
+itself. The lines marked for alignment never feed the model. They are compared with its values
+because a difference there shows where a fault starts, and it is reported as a mismatch. The
+commit and rail state lines still feed the model.
 
 What the model checks
 ~~~~~~~~~~~~~~~~~~~~~
 
-The compensator is checked bit for bit. For every sample the model computes the trimmed code, the
-slewed target, the droop, the error and the seven products from its own copy of the coefficient
-banks, and the traced duty must match exactly. The model takes every setting the way the
-specification latches it: the slewed target steps once per cycle from the soft start, the droop
-of a rail current applies to samples handed over 4 or more cycles after it, ``DMIN``, ``DMAX``
-and the boost settings are latched with the sample, and output ``n`` uses the bank that was
-active when sample ``n - 1`` started its update. Shadowed settings move at the logged commit, or
-at the edge that ends the ``COMMIT`` write for a rail that is off.
+The compensator is checked bit for bit. For every voltage strobe the model trims the raw code
+with the ``VTRIM`` active in the strobe cycle, hands it over 4 cycles later, and forms the error
+from its own slewed target and droop. The error is normalized with the driving count ``Nd`` that
+the model keeps for the rail, and the traced duty must match exactly. The first sample of every
+soft start loads the target and gives an error of zero. ``DMIN``, ``DMAX`` and the boost settings are
+latched with the sample, and output ``n`` uses the bank that was active when sample ``n - 1``
+started its update. The update start follows the sample hold rule exactly (busy for 14 cycles
+after a start in the rail's own slot and 15 after one in the other slot), so held and replaced
+samples and the ``OVERRUN`` count are predicted without a window, and every duty must be traced
+exactly 13 or 14 cycles after its update start.
+
+The current path is computed from the ``A`` and ``P`` lines. Each phase's valley is the last
+sample taken before the rising edge, its peak the first taken after the falling edge (a sample
+strobed at ``t`` was taken at ``t - L``), and a clipped capture keeps the previous average. The
+model runs its own master counter from the cycle the rail leaves off, moves it to a new ``P`` at
+the commit after a boundary, and sums the latest averages of the enabled phases of the rail at
+each boundary. That sum drives the droop, ``TELEM_I`` and the load decision 2 cycles after the
+rail current (sized add, shed of the highest waking or active phase, fast add on a large raw
+error, shed hold-off). The model keeps every phase as waking, active or shedding from these
+decisions, from isolations and from the wake time, which gives ``N``, ``Nd`` and the phase
+enables it expects. Every ``TELEM_I``, ``CURRENT`` and ``PH_STATUS`` read is checked, and
+the ``Q`` lines of every period must fall one cycle after ``k * step(S)``.
+
+Isolation is predicted from the trace alone: a stage fault flag, a current ADC silent for
+``IADC_TIMEOUT`` cycles while the phase drives, a pulsed period with too little ripple, and a run
+of lone clipped samples that lasts a period. For the last rule the model keeps each peer's latest
+period and the average that counts for the rule from the 21st cycle after the period ends. The
+outputs must be low by the specified cycle, the record must reach the fault log, and ``STATUS``
+must show the healthy count. A phase that the model keeps
+must not drop its enable, an added phase must raise it, and a shed phase must drop it within two
+long periods.
+
+The pulse checks that need exemptions are made here. Outside an isolation, the OV crowbar, a rail
+fault and a pulse cut by overcurrent (a raw code above ``OC_LIMIT`` while the high side is on past
+``MIN_ON``), every pulse must last at least ``MIN_ON``, every off time between pulses at least
+``MIN_OFF``, and each change between high and low must take exactly ``DEAD`` cycles. A pulse width
+must lie within the on-times in force during its period, widened by the share trim bound and one
+dither count. The low side must not turn on while a soft start ramps up.
 
 Register reads are checked against the register map. Shadowed registers must read the shadow
-copy, an unaligned or unmapped address must be refused and read zero, and ``STATUS`` must show
-the assigned and healthy counts of the phase map. A share trim must read zero while sharing is off
-or the phase is isolated, and must otherwise lie within ``BOUND``.
-
-Add and shed decisions are checked at the boundary after the one that met the debounce count,
-only in run and only with ``AUTO`` active. A sample still in flight when the trace ends or a
-reset is asserted is dropped, because it can't produce a duty any more.
-
-The pulse checks are bounds rather than exact edges. Every pulse must keep dead time, ``MIN_ON``
-and ``MIN_OFF``, and its width must lie within the on-times that were in force during its period,
-widened by the share trim bound and one dither count.
+copy, an unaligned or unmapped address must be refused and read zero, and a share trim must read
+zero while sharing is off or the phase is isolated, and must otherwise lie within ``BOUND``.
 
 Tolerances
 ~~~~~~~~~~
 
-Where the specification leaves a timing open, the model accepts either outcome and says so in
-the code.
+Where the specification leaves a timing open, the model accepts every outcome in the window
+below and checks the value at both ends.
 
-=================================  ===========================================================
-Case                               What is accepted
-=================================  ===========================================================
-held sample start                  the model still estimates the busy time as 18 cycles instead
-                                   of the exact rule now in the specification, so a bank commit
-                                   within 4 cycles of the estimated start of a held sample allows
-                                   either bank, and the overrun count is not judged when a
-                                   replacement is that close
-VTRIM commit during sensing        the trim before or after a commit inside the 4 sense cycles,
-                                   although the specification now takes it in the strobe cycle
-commit request edge                refusals and ``COMMIT`` read-back within 1 cycle of the
-                                   request, and coefficient refusals within 1 cycle of a commit
-                                   or swap end, are not judged
-add and shed at a commit           the boundary that brings a commit or the entry to run restarts
-                                   the debounce count, so the model never expects a decision early
-stage fault isolation              outputs must be low at most 5 cycles after the flag rises
-                                   (4 for the synchronizer and one for the output register)
-dead-phase and ADC timeouts        not predicted, so their log records are accepted, the healthy
-                                   count is only an upper bound once a rail has been on, and
-                                   ``EN`` refusals are not judged once the dead-phase check is on
-overcurrent cuts                   not predicted, so with ``OC_LIMIT`` below full scale only the
-                                   upper bound of a pulse width is checked
-sample at a state change           a sample handed over in the cycle the rail state changes may
-                                   or may not produce a duty
-=================================  ===========================================================
+===============================  ==============================================================
+Case                             What is accepted, and why
+===============================  ==============================================================
+period average timing            an average whose peak was strobed 4 to 21 cycles before a
+                                 boundary or a read may or may not be in it, because the
+                                 specification does not say when an average becomes the latest
+telemetry timing                 a boundary's ``TELEM_I`` update may land 3 to 8 cycles after
+                                 it, because the specification counts 3 cycles from the boundary
+                                 while the rail current it averages is ready only later
+skipped periods                  the model does not place the starts of skipped periods, so a
+                                 phase with no rise for 1.3 periods, or one held off by a crowbar
+                                 or a rail fault, gets an average bounded by the unclipped codes
+                                 it strobed since its last rise, and a decision the bounds leave
+                                 open is taken from the enable edges
+wake end and shed end            a waking phase counts in ``Nd`` 0 to 3 cycles after its wake
+                                 time ends, and a shedding phase leaves it from one cycle before
+                                 to two cycles after its enable falls, because the state change
+                                 and the registered output are not tied to one cycle
+commit request edge              refusals and ``COMMIT`` read-back within 1 cycle of the request,
+                                 and coefficient refusals within 1 cycle of a commit or swap end,
+                                 are not judged
+stage fault and ADC timeout      outputs must be low 1 to 5 cycles after the flag rises, or 1 to
+                                 6 cycles after the timeout, because the synchronizer and the
+                                 detection delay are only bounded
+sample at a state change         a sample handed over in the cycle the rail state changes may or
+                                 may not produce a duty
+phase state                      ``PH_STATUS`` is not judged from 4 cycles before to 1 cycle
+                                 after a state change the model makes, because a move shows
+                                 from the cycle after its update and the model places some
+                                 updates only within a window
+===============================  ==============================================================
+
+Known weaknesses
+~~~~~~~~~~~~~~~~
+
+* The rail state and the commit cycle come from the design (``S`` and ``C`` lines). The
+  boundaries, the crowbar and every state-dependent check inherit them.
+* ``OC_COUNT``, ``SLEW_VALUE``, ``TELEM_V``, ``FAULT_STATUS`` and the voltage ADC timeout,
+  no-phase-left and retry-limit records are not predicted.
+* The soft-start rule for the low side is judged at each low-side edge, with the target of that
+  cycle, and not at the period start that the specification names, so a low side that turns on
+  later in a soft-start period after the ramp has ended is not caught.
+* The lone-clipped rule and ``Nd`` take the end of a wake from ``WAKE``, and a peer whose skipped
+  period may have ended leaves the rule open. A dead-phase isolation in that case is accepted.
 
 Floating-point reference
 ------------------------
 
-``dv/model/float_ref.py`` steps SciPy ``lfilter`` one sample at a time over
-every recorded sequence. Its state is set with ``lfiltic`` from the clamped
-history of the fixed-point model, and the same saturation, history clamp,
-boost and duty clamps are applied in floating point. Every duty must lie within
-2^-12 of full scale of the reference. The largest deviation on the recorded
-sequences is one duty LSB (2^-16).
+``dv/model/float_ref.py`` steps SciPy ``lfilter`` one sample at a time over every recorded
+sequence. Its state is set with ``lfiltic`` from the clamped history of the fixed-point model,
+and the same saturation, history clamp, boost and duty clamps are applied in floating point. The
+new error enters as ``e * G(N) / 4096`` without rounding, so the check also covers the
+normalization. Each sequence runs at ``N = 12`` (where ``e' = e``) and at ``N = 4``, and every
+duty must lie within 2^-12 of full scale of the reference. The largest deviation on the recorded
+sequences is one duty LSB (2^-16) at both counts.
 
 Recorded sequences
 ------------------
@@ -369,10 +499,128 @@ bank_swap                  swap to a bank with 0.75 times the numerator, load
                            step, swap back
 =========================  ======================================================
 
-The coefficients in ``coef_default.txt`` come from
-``dv/model/design_coefficients.py``. The file states the plant it assumes and
-the margins it reaches (crossover near 65 kHz and at least 57 degrees of phase
-margin with the 40-cycle delay).
+The sequences and the ``nvr_comp`` unit vectors were made with the twelve-phase
+set in ``coef_default.txt``, whose values are kept for them (see
+`Default coefficients`_).
+
+Default coefficients
+--------------------
+
+The compensator scales its error by ``G(N) = round(4096 * 12 / N)`` before the
+filter, so above the LC resonance the loop gain no longer grows with the active
+count and every set is designed for the twelve-phase plant. The sample rate
+still runs from 1.6 MS/s (small build at 400 kHz) to 24 MS/s (large build at
+2 MHz), and no single set holds the margins over that range. Software therefore
+programs one set per build and switching frequency, and the testbench loads
+them as described in `Plant and models`_.
+``dv/model/design_coefficients.py`` designs the sets and writes them to
+``dv/tests/cases``. Each is a type III compensator (integrator, double zero, a
+pole on the ESR zero at 265 kHz and a high pole), mapped to z with the bilinear
+transform at the sample rate and rounded to Q3.20 with the integrator pole kept
+at exactly z = 1.
+
+===================  ===========  =========  ===========  =========
+File                 Sample rate  Crossover  Double zero  High pole
+===================  ===========  =========  ===========  =========
+coef_large_400k.txt  4.8 MS/s     55 kHz     10 kHz       550 kHz
+coef_large_1m.txt    12 MS/s      80 kHz     18 kHz       800 kHz
+coef_large_2m.txt    24 MS/s      80 kHz     18 kHz       800 kHz
+coef_small_400k.txt  1.6 MS/s     60 kHz     10 kHz       600 kHz
+coef_small_1m.txt    4 MS/s       80 kHz     14 kHz       800 kHz
+coef_small_2m.txt    8 MS/s       80 kHz     18 kHz       800 kHz
+===================  ===========  =========  ===========  =========
+
+The double zero lies between the resonance of one phase (7.5 kHz) and that of
+twelve (26 kHz). Lower zeros give more phase, but the integral gain falls with
+the square of the zero frequency, and with zeros near 5 kHz a slew at the
+soft-start rate left an error that took several hundred microseconds to decay.
+The crossover stays at 80 kHz or below because the 1 MHz and 2 MHz sets we
+tried with a 100 kHz crossover (and zeros at 8 kHz) passed the margins but swung
+between ``DMIN`` and ``DMAX`` after a full-load step in the closed-loop run
+described below. At 400 kHz it is lower still, because a phase that runs
+alone takes a new width only once per period.
+
+How the margins are found
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every set is checked for every ``N`` of its build on the plant of
+`Plant and models`_, with all phases equal and the load as a constant current
+as in the testbench, so the small-signal plant does not depend on the load
+level. The timing is that of the design. The plant is sampled at the edge that
+ends the ``o_vadc_start`` cycle, the strobe comes 21 cycles after that cycle
+(20 cycles of ADC latency and the ADC model's output register), the duty 18
+cycles after the strobe, and the width reaches the compare registers 2 cycles
+after the duty. A phase takes a new width only at its own edges, the rise when
+the low side is released ``DEAD`` (8) cycles ahead and the fall one cycle
+ahead, so the script works out which sample feeds every edge of the ``N``
+active slots and how old it is. Two models give the margins, and the worse figure counts:
+
+* The averaged model is the frequency response of the normalization, the
+  quantized filter, the mean of ``exp(-s * age)`` over the edges and the plant.
+  It gives the crossover, the phase margin at every gain crossing and the gain
+  margin at every -180 degree crossing, up or down.
+* The sampled model maps the small-signal state (plant, filter history, samples
+  in flight, width register) over one master period, edge by edge. The loop is
+  stable when every eigenvalue of that map lies inside the unit circle. Its gain
+  margin is the smallest gain change, up or down, that makes the loop unstable,
+  and its delay margin (extra sense-to-duty cycles until it is unstable) is
+  converted to phase at the crossover.
+
+The averaged model is optimistic where one phase runs alone. For
+``coef_large_400k`` at ``N`` = 1 it gives 30.5 dB of gain margin, while the
+sampled model gives 10.1 dB, and the sampled figure is the one that set the
+400 kHz crossovers.
+
+The script also closes the loop in time around the compensator arithmetic of
+the interface specification, with the normalization and the duty clamps, on the
+averaged plant with each half pulse applied at its edge. For every ``N`` it steps
+the load from 25% to 100% of ``N`` times 40 A, and separately slews the target
+from 800 to 1600 codes at the tests' soft-start rate (``SLEW`` 1748) under a 25%
+load. It records the largest deviation and the time until the output stays
+within 1% of the target (8 mV). The script exits with an error if any ``N``
+misses 45 degrees, 6 dB or 300 us.
+
+Results
+~~~~~~~
+
+``python3 dv/model/design_coefficients.py`` prints the figures for every ``N``
+and ends with ``PASSED`` or ``FAILED``. ``--out dv/tests/cases`` rewrites the
+seven coefficient files and ``--compare`` adds the runs without normalization.
+The worst case over ``N`` of each set is:
+
+===================  =========  ======  ======  ===========  ============  ============
+Set                  Crossover  Phase   Gain    Step peak    Step settles  Slew settles
+                     (kHz)      (deg)   (dB)    (mV)         (us)          (us)
+===================  =========  ======  ======  ===========  ============  ============
+coef_large_400k      45 to 55   58.3    10.1    325          98            154
+coef_large_1m        73 to 80   49.7    13.2    200          46            35
+coef_large_2m        73 to 80   55.6    21.3    187          43            50
+coef_small_400k      51 to 53   54.4    10.3    105          46            66
+coef_small_1m        73 to 75   56.9    13.3    70           30            28
+coef_small_2m        73 to 75   54.8    21.2    65           24            30
+===================  =========  ======  ======  ===========  ============  ============
+
+The worst phase margin is that of ``coef_large_1m`` with one phase (sampled
+delay margin), and the worst gain margin that of ``coef_large_400k`` with one
+phase. The largest step peaks belong to twelve phases, where the step is
+360 A, and they go well past the 150 mV that a UV level of 1300 codes leaves
+below the target. Note that even a duty that jumped to ``DMAX`` (0x4000) at once would
+need about 2 us to move the inductor current, which costs about 130 mV on 3 mF
+and its ESR, so a step of that size needs a wider window or a higher ``DMAX``.
+
+Without normalization the same sets fail. Each of the six loses the margins at
+three to six of its counts, and ``coef_large_1m``, ``coef_large_2m`` and
+``coef_small_2m`` are unstable with one phase. There the loop gain is twelve
+times below the design and the crossover falls to 16 kHz, where the loop phase
+is close to -180 degrees. The recorded-sequence set without normalization, as
+the tests used it before, keeps the margins only for the small build at 1 MHz. At 1 MHz in the large build it is
+unstable with one phase and has 23 degrees with three, and at 400 kHz seven of
+the twelve counts miss the margins.
+
+The runs use equal phases and no dither, and model neither diode conduction
+nor the soft start from a discharged output. Droop and boost are off. The runs
+also assume that no sample is held, which is true at these sample spacings (24
+cycles or more against a busy time of at most 15).
 
 Unit testbenches
 ----------------
@@ -416,36 +664,280 @@ fall at its place or moved to keep the width.
 Proofs
 ------
 
-``make formal`` runs every job in ``dv/formal`` with SymbiYosys. Each property is also written as
-a concurrent assertion in the RTL, so it is checked in every simulation as well. Every proof is
-unbounded (abc pdr or k-induction), so no depth applies, except the extra bounded task of
-``nvr_phase``, which runs to a depth of 24 cycles. ``nvr_ctrl_cover`` is a cover job that shows
-the proved properties are reachable.
+``make formal`` runs every job in ``dv/formal`` with SymbiYosys, one task per process, and fails
+on any result but a pass. A time-out (20 minutes per task) or an undecided proof is a failure.
+The proofs run at small sizes. Every input of a harness is free and may change in any cycle,
+except where the table says otherwise. Proofs with abc pdr and those with k-induction are
+unbounded. Two tasks are bounded, and ``make formal`` prints their depths: ``nvr_phase_bmc``
+(24 cycles, a second check next to the unbounded ``nvr_phase_prove``) and ``nvr_ctrl_cover``
+(30 cycles, which shows that commits, period changes and refusals are reachable).
 
-==================  ==============  ===============================================================
-Job                 Size            Properties
-==================  ==============  ===============================================================
-nvr_dpwm            1 rail, 2 ph.   no high and low at once, dead time both ways, minimum on and off
-                                    times, an isolated phase has high, low and enable low
-nvr_phase           2 rails, 4 ph.  an enabled rail with a healthy phase keeps at least one phase,
-                                    ``no_phase`` exactly when a running rail has none
-nvr_comp            2 rails         products only in the rail's own slot, every update issues its
-                                    seven products and traces its duty within its fixed bound
-nvr_comp_small      1 rail          the same for the small build
-nvr_ctrl            1 rail          active settings change only with ``commit``, a commit copies the
-                                    whole shadow, no shadow write while a commit is pending
-nvr_ctrl_rails      2 rails         the same with two rails
-nvr_ctrl_cover      1 rail          reachability of commits, period changes and refusals
-nvr_prot            2 rails, 3 ph.  an isolated phase stays isolated until a legal clear
-nvr_prot_log        2 rails, 3 ph.  no record is lost without ``OVERFLOW``, count and head follow
-                                    pushes and pops
-==================  ==============  ===============================================================
+The nvr_dpwm proof limits the period to 63 counts and ``MIN_ON``, ``MIN_OFF`` and ``DEAD`` to 15,
+and it runs one property per task. The modulators count the same way at any period, and at full
+width with all properties in one job the proof took 8 to 13 minutes. Split like this, each task
+takes about 10 seconds.
+
+Each property that the requirements name is proved by the jobs below and is also a concurrent
+assertion in the RTL, so every simulation checks it as well. The assertions were compared with
+the harness properties by reading both.
+
+=================================  ===========================  ===================  =========================================
+Property                           Job and task                 Size, engine         RTL assertions
+=================================  ===========================  ===================  =========================================
+no phase high and low at once      ``nvr_dpwm`` no_overlap,     1 rail, 2 phases,    ``nvr_dpwm_phase`` a_no_overlap,
+                                   enable                       abc pdr              a_enable, ``nvr_dpwm`` and
+                                                                                     ``nvr_top`` a_no_overlap
+dead time, minimum on and off      ``nvr_dpwm`` dead_rise,      1 rail, 2 phases,    ``nvr_dpwm_phase`` a_dead_rise,
+times                              dead_fall, min_on, min_off   abc pdr              a_dead_fall, a_min_on, a_min_off
+an isolated phase stays off        ``nvr_dpwm`` isolated_off,   2 rails, 3 phases    ``nvr_dpwm_phase``, ``nvr_dpwm`` and
+                                   ``nvr_prot``                 for nvr_prot,        ``nvr_top`` a_isolated_off,
+                                                                abc pdr              ``nvr_prot_phase`` (isolation ends
+                                                                                     only on a legal clear)
+an enabled rail keeps a phase      ``nvr_phase`` prove          2 rails, 4 phases,   ``nvr_phase`` rail_keeps_phase,
+                                                                abc pdr              no_phase_exact
+compensator slot within its        ``nvr_comp``,                2 rails and 1        ``nvr_comp_rail`` p_duty_bound_own,
+fixed bound                        ``nvr_comp_small``           rail, abc pdr        p_duty_bound_other, p_last_issue_own,
+                                                                                     p_last_issue_other, ``nvr_comp``
+                                                                                     p_slot_owner
+register commits are atomic        ``nvr_ctrl``,                1 and 2 rails,       ``nvr_ctrl_rail`` a_commit_atomic,
+                                   ``nvr_ctrl_rails``           k-induction of       a_shadow_held
+                                                                depth 8
+=================================  ===========================  ===================  =========================================
+
+The harnesses differ from the RTL assertions in two details. The nvr_dpwm harness exempts a
+pulse from the minimum on-time when an input forces it off (an overcurrent cut, isolation, a phase
+that is not active or shedding, or a rail that does not drive), where the RTL assertion names the
+modulator's own drive condition. The nvr_comp harness takes its bounds from ``nvr_comp_pkg``, so
+it follows a change of the pipeline depth and does not hold the design to a number of its own.
+
+Other jobs prove more than the list above: ``nvr_prot_log`` (no fault record is lost without
+``OVERFLOW``), the ``nvr_comp`` slot and product checks, and in the one-rail ``nvr_ctrl`` job a
+phase-to-rail map that stays zero, which the mutant proofs below rely on.
 
 Mutants
 -------
 
 ``dv/mutants.tsv`` holds 30 deliberate one-line faults, drawn by ``scripts/mutants.py`` with
-``shuf`` across the seven units, half in control logic. Each is applied to a copy of the tree and
-run against the test named in its row. ``make mutants`` runs the rows marked for CI. A survivor
-gets a new test or an equivalence proof, and at most two are waived, each with its reason in the
-table.
+``shuf`` across the seven units, half in control logic. ``make mutants`` runs every row marked for
+CI, and all 30 are. The script copies the tree once, finds each row's line by its text (nearest to
+the recorded number when edits have moved it), applies the fault to its own copy and runs the
+named check:
+
+* ``unit:<name>`` runs that unit testbench.
+* ``top:<test>`` builds only the top-level testbench the test needs, the large build unless the
+  test runs only on the small one, with C++ optimization ``-O0``, and runs that one test with its
+  own cycle limit.
+* ``equiv:<module>`` proves the mutated module equivalent to the product module, for both builds
+  when the module has a rail count. Yosys first matches the two by names
+  (``equiv_struct``, ``equiv_simple``, ``equiv_induct``). If that fails, a SymbiYosys miter checks
+  the outputs and every register from reset by k-induction of depth 4, and allows registers to
+  differ only in the cycle after a reset. A one-rail build holds the phase-to-rail map at zero, so
+  the proofs tie it there.
+
+The same tests also run once on the unmodified copy, and a mutant counts as killed only when its
+test fails with the fault and passes without it. A test that fails because its cycle
+watchdog fires is a kill. A build error, a wall-clock time-out (one hour per row) or a line that
+can no longer be found is a failure of ``make mutants``. Rows run in parallel with two cores each.
+
+Two rows are waived, M09 and M10, with their reasons in the table. M06 (reset value of
+``pulsed_r``) and M25 (``NUM_RAILS > 1`` to ``>= 1``) have equivalence proofs instead of tests.
+M06 cannot be seen because the phase is not running in the first cycle after reset, and M25
+elaborates to the same logic in the large build and only differs in a map that the small build
+holds at zero. M19 (clipped averages), M27 (UV sample run with ``UV_COUNT`` above 1) and M30
+(protection commit delay) survived their first tests. M19 now runs against ``sharing_1m``, whose
+balance would fail with the share integrators never updating. M27 and M30 have directed tests
+of their own: ``uv_count_consecutive`` (a dip of three samples below UV with ``UV_COUNT`` 4 is no
+fault, a dip of four is) and ``window_narrow_after_commit`` (a sample handed over in the cycle
+after a commit does not narrow the union window).
+
+Coverage
+--------
+
+``make coverage`` runs the CI test set once with coverage on: both top-level builds, every test of
+the ``TESTS`` table, and the ``nvr_comp`` and ``nvr_dpwm`` unit benches. ``dv/run_top.py`` and
+``dv/unit/run_units.sh`` take ``--coverage``, which builds with Verilator line and user coverage
+(``--coverage-line --coverage-user``) into separate object folders (``<build>_coverage`` and
+``obj_coverage``) and leaves one ``.coverage.dat`` per run under the build folder.
+``scripts/coverage.py <folder>`` then judges the folder. The mark is 90% of the lines and 90% of
+the branches of everything under ``rtl/``, and every cover point of the test plan must be hit.
+
+How lines and branches are counted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 puts two kinds of points into line coverage. A line point counts a block of
+statements (or a case item), and a branch point counts one arm of an ``if`` or of a conditional
+operator. An ``if`` always gets two branch points, even without an ``else``. The statements inside
+an arm belong to its branch point, not to a line point. The script works in four steps:
+
+1. ``verilator_coverage --write merged.dat`` sums the runs.
+2. The line and branch points of files in ``rtl/`` are kept and their instance name is dropped,
+   so a point counts as hit when any instance of its module reaches it in any run. The two rails,
+   the phases and the unit benches therefore share one point per source position
+   (``design.dat``).
+3. ``verilator_coverage --write-info line.info design.dat`` gives one ``DA`` record per source
+   line, hit when any point that covers the line was hit. These are the line figures.
+   ``verilator_coverage --filter-type branch --write-info branch.info design.dat`` gives one
+   ``BRDA`` record per branch arm. These are the branch figures.
+4. Exclusions are taken out, and the figures are printed per unit and in total, followed by the
+   count of every cover point.
+
+The script fails when a build or unit bench left no data, when a top-level run has a log but no
+coverage file (a run that stops on an assertion writes none), when a report is missing or has a
+record it cannot parse, when an exclusion no longer matches its source line, when a cover point
+has no data or a count of zero, or when a figure of a unit or of the total is under the mark.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is one line of ``dv/coverage_exclusions.txt``: a file (or pattern), the kind
+(``line``, ``branch`` or ``region``), the exact text of the source line, and the reason. The text
+is matched rather than a line number, so an exclusion follows its line when the file changes, and
+one whose line is gone fails the report. A ``region`` runs from the matching line to its
+``endif``.
+
+The only exclusion is the simulation-only assertion code between ```ifndef SYNTHESIS`` and
+```endif``. Verilator gives each concurrent assertion a line point for its failure action, which
+must stay at zero in a passing set. Nothing is excluded to reach the mark.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are plain ``cover property`` statements in ``dv/tb/nvr_tb_cover.sv``, which is
+bound into the top-level testbench. They look at ports and at unit boundaries inside
+``nvr_top``. State entries are counted per rail, the other points on either rail. An update is
+one clock cycle of the phase states, so the phase moves are found by comparing each phase state
+with the cycle before. The points of rail 1 and ``c_both_rails_fault`` exist only in the large
+build.
+
+==============================  =================================================================
+Cover point                     Hit when
+==============================  =================================================================
+c_rail<r>_enter_<state>         rail ``r`` enters OFF, SOFT_START, RUN or FAULT
+c_rail<r>_enter_<prot>          the protection state of rail ``r`` enters NORMAL, CROWBAR, HICCUP
+                                or LATCHED
+c_log_<source>                  a record with that code is pushed into the fault log (stage,
+                                dead, current ADC timeout, OV, UV, voltage ADC timeout, no
+                                phase, retry limit)
+c_add, c_shed, c_isolate        an update adds a phase, starts a shed, or isolates a phase
+c_add_and_isolate               one update of a rail isolates a phase and adds another
+c_shed_and_isolate              one update of a rail isolates a phase and sheds another
+c_fast_add                      phases are added in run three cycles after a sample hand-over,
+                                with no rail current strobe in the 12 cycles and no commit,
+                                isolation or state change in the 8 cycles before, which only a
+                                fast add explains
+c_swap_old_bank_busy            ``SWAP_DONE`` is still low three cycles after the active bank
+                                changed, so an update of the old bank was in flight at the move
+c_commit_during_swap            a commit is requested while ``SWAP_DONE`` is low from the last
+                                bank change
+c_dither_step_<k>               a period of phase 0 starts at dither step ``k`` with a nonzero
+                                fraction, for ``k`` from 0 to 15
+c_dither_extended               a period of phase 0 starts with the extra dither count
+c_dither_plain                  a period of phase 0 starts with a fraction but no extra count
+c_skip_diode_emulation          a period is skipped in run on a rail with ``DIODE_EMU`` set
+c_skip_low_side                 a period is skipped in run on a rail with ``DIODE_EMU`` clear
+c_period_change_mid_period      the active ``P`` changes in run while a phase of the rail is
+                                inside its period
+c_both_rails_fault              both rails raise a rail fault in the same cycle
+c_overrun                       an overrun count steps
+c_vadc_timeout_in_crowbar       the voltage ADC times out while the crowbar holds the rail
+c_refuse_<cause>                a transfer is refused while that cause holds in its first access
+                                cycle: unmapped, read_only, pending (shadow write), period,
+                                enable, coef_active, coef_in_use, coef_swap, map
+==============================  =================================================================
+
+The points ``c_fast_add`` and ``c_vadc_timeout_in_crowbar`` need the fast phase add and the
+voltage ADC timeout during the crowbar. While the RTL lacks either feature, its point misses and
+the coverage run fails.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from one coverage run of the committed design that precedes the regulation
+change (phase add sized by the load, fast add, gain normalization, pre-biased soft
+start, lone clipped captures and the voltage ADC timeout in the crowbar). That run held every test
+of the ``TESTS`` table in both builds (79 runs, 3 of them known issues) and both unit benches. The
+four coverage tests below were run separately on the same design and merged in. They add no line
+or branch to the figures.
+
+=========  ======================  ====================
+Unit       Lines                   Branches
+=========  ======================  ====================
+nvr_comp   289 of 292 (99.0%)      79 of 87 (90.8%)
+nvr_ctrl   482 of 495 (97.4%)      126 of 127 (99.2%)
+nvr_dpwm   283 of 286 (99.0%)      80 of 81 (98.8%)
+nvr_phase  243 of 243 (100%)       61 of 64 (95.3%)
+nvr_prot   282 of 284 (99.3%)      72 of 74 (97.3%)
+nvr_sense  264 of 265 (99.6%)      82 of 84 (97.6%)
+nvr_share  247 of 256 (96.5%)      46 of 48 (95.8%)
+nvr_sync   7 of 7 (100%)           2 of 2 (100%)
+total      2097 of 2128 (98.5%)    548 of 567 (96.6%)
+=========  ======================  ====================
+
+The exclusion of the assertion code takes out 160 lines and 35 branches. Most of the lines and
+branches left open are saturation arms (the MAC product, the error, the on-time sum, the share
+integrator and trim on the negative side, the UV and retry counters), the crossed duty limits
+(``DMIN`` above ``DMAX``), ``default`` arms of full case statements and the reset-value function
+of the rail registers, which Verilator evaluates at elaboration. ``scripts/coverage.py`` writes
+the full list to ``uncovered.txt`` in the coverage folder.
+
+Every cover point was hit except ``c_fast_add`` and ``c_vadc_timeout_in_crowbar``, whose features
+the measured design does not have. The cover points were refined after the full run, so their
+counts come from two sets of runs. The present cover file ran with the four coverage tests and 17
+top-level tests of the large build, which hit ``c_dither_*``, ``c_skip_*``,
+``c_swap_old_bank_busy``, ``c_commit_during_swap`` and all but eight of the other points. Those
+eight (``c_both_rails_fault``, the two latched entries and five log sources) were hit in the full
+run, where their conditions were the same.
+
+A coverage build runs more slowly than a plain one. On the ``nvr_dpwm`` bench (``-O2``) a run
+took 14 to 20 s of CPU time against 9 to 11 s plain, about 1.6 times as long. On
+``soft_start_regulates`` in the large build, both built with ``-O0``, it took 18.5 to 18.7 s
+against 14.0 to 17.1 s, 1.1 to 1.3 times as long. The ratio at the ``-O1`` of the CI build was
+not measured.
+
+Coverage tests
+~~~~~~~~~~~~~~
+
+These top-level tests in ``dv/tests/nvr_tests_cover.svh`` reach cover points that the other tests
+leave open. They check the behaviour they pass through against the interface specification, and
+the runner replays their traces through the model.
+
+==========================  ======================================================================
+Test                        What it checks
+==========================  ======================================================================
+cover_skip_modes            At 2 A, ``SKIP`` is set one count above the width taken from the duty
+                            port, so periods skip until the loop widens the pulse. Without
+                            ``DIODE_EMU`` a skipped period holds the low side for more than a
+                            period and no phase is off longer than two dead times. With it and
+                            ``SKIP`` three counts above the width, a skipped period leaves the
+                            phase off for at least ``P - 2 DEAD``. The rail stays in run (UV is
+                            set to 1000 codes, because a skipped period without diode emulation
+                            sinks current).
+cover_commit_during_swap    Six bank swaps on a running rail, each followed at once by a second
+                            commit. Both commits land, ``SWAP_DONE`` rises, the active bank is
+                            the new one, the old bank takes coefficient writes and the active
+                            bank refuses them.
+cover_shed_and_isolate      A three-phase rail with automatic shedding and a stage fault on
+                            phase 0, swept from 8 cycles before to 4 cycles after the boundary
+                            that completes the shed debounce. Phase 0 ends isolated and the rail
+                            runs on one phase.
+cover_swap_under_load       Eight bank swaps with all twelve phases on rail 0 and a voltage ADC
+                            latency of 40 cycles, so an update of the old bank is in flight when
+                            the commit moves, each followed at once by a second commit. The
+                            swap finishes, the new bank is active and refuses writes.
+==========================  ======================================================================
+
+CI
+--
+
+``bash .ci/run`` checks for every tool it calls, installs NumPy and SciPy with pip, runs
+``make ci`` and ends with the sum of every ``N passed, N failed`` line of the run. ``make ci`` runs
+``lint`` and ``elab`` first and then ``coverage``, ``formal`` and ``mutants`` side by side, with
+half of ``JOBS`` for the coverage run (which contains the self-checking tests), half for the
+mutants and one or two jobs for the proofs. ``make coverage`` runs ``make test`` with
+``COVERAGE=1`` into its own build folder and then judges the merged figures with
+``scripts/coverage.py``.
+
+Every top-level and unit run starts from random register contents. The testbenches are built
+with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2``
+and ``+verilator+seed+<seed>``, where the seed is the test's own ``+SEED`` (1 when it has none).
+The random tests run on four seeds in each build.

@@ -525,11 +525,14 @@ task automatic test_vadc_timeout_hiccup();
   check(data[3:0] == FAULT_VADC_TIMEOUT, $sformatf("last fault %0d, expected the voltage ADC timeout", data[3:0]));
   rd_expect(REG_IRQ_STATUS, (1 << IRQ_RAIL_FAULT_LSB) | (1 << IRQ_LOG_BIT), (1 << IRQ_RAIL_FAULT_LSB) | (1 << IRQ_LOG_BIT));
 
-  // Two restarts time out again, the third would exceed RETRY_LIMIT and latches
+  // Two restarts time out again, the third would exceed RETRY_LIMIT and latches. The fault
+  // interrupt is cleared before each wait, because the wait ends on its next rise.
+  wr(REG_IRQ_STATUS, 1 << IRQ_RAIL_FAULT_LSB);
   wait_restarts(1, 2048 + 500);
   cycles(5);
   expect_rail_status(RAIL_SOFT_START, PROT_NORMAL, "first restart");
   expect_vadc_timeout("first restart");
+  wr(REG_IRQ_STATUS, 1 << IRQ_RAIL_FAULT_LSB);
   wait_restarts(2, 2048 + 500);
   expect_vadc_timeout("second restart");
   cycles(20);
@@ -574,6 +577,7 @@ task automatic test_vadc_timeout_latch();
   check(records.size() == 1 && count_records(records, FAULT_VADC_TIMEOUT) == 1,
         $sformatf("%0d records, expected one timeout record", records.size()));
   rd_expect(REG_IRQ_STATUS, 1 << IRQ_RAIL_FAULT_LSB, 1 << IRQ_RAIL_FAULT_LSB);
+  wr(REG_IRQ_STATUS, 1 << IRQ_RAIL_FAULT_LSB);
 
   // A clear with the ADC still silent restarts and latches again
   wr(rail_reg(0, RREG_CTRL), (1 << CTRL_FAULT_CLEAR_BIT) | (1 << CTRL_LATCH_MODE_BIT) | 1);

@@ -33,19 +33,25 @@ disturb the other.
 - Two builds from one parameter set: large (2 rails, 12 phases, any split written while the rails
   are off) and small (1 rail, 4 phases), selected by `NUM_RAILS` and `NUM_PHASES` of `nvr_top`.
 - Voltage sampled on a fixed grid of S events per period, 12-bit samples at 0.5 mV with offset
-  and gain trim, and a sense-to-duty path of 14 to 15 cycles to the duty trace (bound 40).
+  and gain trim, and a sense-to-duty path of 17 to 18 cycles to the duty trace (bound 40).
 - Three-pole, three-zero IIR per rail with 24-bit coefficients, a 32-bit saturating accumulator, a
   shared four-stage 24 by 32 bit MAC in fixed even and odd slots, anti-windup, load-line droop,
-  nonlinear boost, duty clamps and two coefficient banks swapped at a period boundary.
+  nonlinear boost, duty clamps and two coefficient banks swapped at a period boundary. The error
+  is scaled by 12 over the number of driving phases, so the loop gain does not fall with N.
 - Dual-edge modulators with four-bit dither (1/9600 average resolution at 1 MHz), minimum on and
   off times, dead time, three-state outputs, light-load pulse skipping with diode emulation, and a
   switching frequency from 400 kHz to 2 MHz.
 - Proportional-plus-integral current balancing with bounded trims and optional temperature
   weighting.
-- Phase add and shed with hysteresis and debounce, glitch-free re-interleaving, and replacement of
+- Phase add sized by the rail current, a fast add of every healthy phase on a large error with a
+  shed hold-off, shed with hysteresis and debounce, glitch-free re-interleaving, and replacement of
   an isolated phase from healthy reserves.
-- Phase overcurrent cut, stage faults, dead-phase and ADC-timeout isolation, rail OV crowbar, UV,
-  hiccup or latch-off, and a 16-entry time-stamped fault log.
+- Pre-biased soft start: the ramp starts at the output's present voltage and no low side is driven
+  while it rises, so a charged output is neither pulled down nor pushed into OV.
+- Phase overcurrent cut, stage faults, dead-phase isolation (ripple, or a current clipped alone
+  for a period while the peers carry current), ADC-timeout isolation, rail OV crowbar ended by a
+  release sample or a voltage-ADC timeout, UV, hiccup or latch-off, and a 16-entry time-stamped
+  fault log.
 - APB4 registers with shadow copies and an atomic per-rail commit, target slewing, telemetry and
   an interrupt. The C header is `sw/nvr_regs.h`.
 
@@ -59,9 +65,10 @@ disturb the other.
 | `dv/model/` | Python reference model, SciPy float reference, case generators |
 | `dv/tests/cases/` | recorded sense sequences and coefficients (generated, with their generators) |
 | `dv/formal/` | SymbiYosys proof harnesses |
+| `dv/gls/` | gate-level reset check of the synthesized netlist |
 | `dv/mutants.tsv` | the table of deliberate one-line test faults |
 | `doc/` | interface specification, design description, verification, design review |
-| `syn/` | OpenROAD flow configuration, constraints and timing script for ASAP7 |
+| `syn/` | OpenROAD flow configuration, constraints, synthesis, layout and gate-level scripts for ASAP7 |
 | `sw/` | C register header |
 
 ## Building and testing
@@ -71,13 +78,19 @@ and SciPy, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME` with t
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, Verible format check of every RTL file |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make test` | header check, model self-checks, unit testbenches, top-level tests on both builds |
-| `make mutants` | the mutant rows marked for CI, each on a copy of the RTL |
-| `make formal` | every proof in `dv/formal/` (run by hand, not in CI) |
+| `make test` | header check, model self-checks, unit testbenches, top-level tests on both builds, all from random initial state |
+| `make coverage` | `make test` built with coverage into its own folder, then the merged figures against their targets |
+| `make formal` | every proof in `dv/formal/`, one task per job |
+| `make mutants` | all 30 mutant rows, each on its own copy of the RTL |
+| `make ci` | lint and elab, then coverage, formal and mutants side by side |
 | `make synth` | synthesis of the large build and timing at the slow and fast corners |
-| `bash .ci/run` | what CI runs: installs the Python packages and runs `make ci` (lint, elab, test, mutants) |
+| `make pnr` | layout of the small build unit by unit, then cells, area, slack per corner, DRC and unrouted nets of each unit |
+| `make gls` | synthesis of the small build and its reset from X in Icarus; the netlist top-level test is not written yet, so the target fails |
+| `bash .ci/run` | what CI runs: checks the tools, installs NumPy and SciPy, runs `make ci` and prints the total count |
+
+`JOBS` sets the number of cores (`make ci JOBS=2`).
 
 ## Measured results
 
@@ -86,47 +99,61 @@ Targets are those of the requirements.
 
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
-| Sense-to-duty latency, worst over every sample of every top-level test | 40 cycles | 28 cycles (16 when no sample is held) | `make test` |
-| Current sharing after 200 periods, worst phase from the rail mean, 25 to 100% load, 400 kHz to 2 MHz, N of 2 to 12 | 3% of rating | 0.69% | `make test` |
-| Duty against the SciPy float reference, every recorded sequence | 2^-12 of full scale | 0.0625 x 2^-12 | `make test` (`test-model`) |
-| Duties bit-exact against the Python model | every duty | every duty of every test with a model comparison | `make test` |
-| Top-level tests, both builds | all pass | 77 passed, 0 failed, 3 known issues below | `make test` |
+| Sense-to-duty latency, worst over every sample of every top-level test | 40 cycles | 32 cycles (17 to 18 when no sample is held) | `make coverage` (its test run) |
+| Duty against the SciPy float reference, every recorded sequence, at N of 12 and 4 | 2^-12 of full scale | 0.0625 x 2^-12 | `make test` (`test-model`) |
+| Phase and gain margin of the default coefficients, worst over every N of both builds at 400 kHz, 1 MHz and 2 MHz | 45 degrees, 6 dB | 49.7 degrees (large, 1 MHz, one phase), 10.1 dB (large, 400 kHz, one phase) | `make test` (`test-model`) |
 | Unit testbenches | all pass | nvr_comp and nvr_dpwm, every check passed | `make test` |
-| Mutants marked for CI (nvr_comp and nvr_dpwm shares, 9 rows) | all killed or waived | 7 killed, 2 waived | `make mutants` |
-| Proofs, every job in `dv/formal` | all pass | 9 of 9 pass (nvr_phase rerun after a runner fix) | `make formal` |
-| Large build, cells after synthesis | 30,000 to 45,000 (estimate) | 134,675 | `make synth` |
-| Worst setup slack at 600 MHz, slow and fast corner, before placement | 0 ps or more | +120.9 ps slow, +646.7 ps fast | `make synth` |
-| Worst hold slack, fast corner, ideal clock before placement | 0 ps or more after layout | -13.3 ps (no clock tree yet) | `make synth` |
+| Proofs, every job in `dv/formal` | all pass | 20 of 20 pass | `make formal` |
+| Top-level tests, both builds | all pass | regressions, see the known issues | `make coverage` (its test run) |
+| Large build, cells after synthesis | 30,000 to 45,000 (estimate) | 134,675 on the previous revision, not rerun | `make synth` |
+| Small build, cells after synthesis | under 40,000 for a whole-block layout | 59,846 on the previous revision, so the layout runs unit by unit | `make pnr` (its synthesis step) |
+
+The figures of earlier revisions for sharing (0.69% of rating) and the mutant, coverage and
+synthesis results are not repeated here because they were not measured on this revision.
 
 ## Known issues
 
 Each line is a failing test, a missed target or something not built yet, with its reason.
 
-- `hiccup_restart_recovers` fails: a soft start into an output that is still charged after a
-  hiccup runs the duty up on the cleared history with the target starting from zero, and trips OV
-  again, so the rail never returns to run.
-- `iadc_clipped_averages_held` fails: when clipping ends on every phase in the same cycle, each
-  pending dead-phase decision meets another phase's unclipped capture and healthy phases are
-  isolated. The both-clipped rule of the specification needs to change.
-- `shed_12_to_3_then_load_step` fails: after shedding to three phases, a step from 50 to 140 A
-  inside the add debounce pulls the rail below UV. The plant gain falls with N and the default
-  coefficients are set for twelve phases. The sample grid itself holds at S events per period.
-- The large build synthesizes to 134,675 cells, far above the 30,000 to 45,000 estimate
-  (nvr_dpwm, nvr_sense and nvr_share are the largest). `make pnr` is not written, no layout has
-  been run, and the gate-level run from X in Icarus has not been done.
-- `make coverage` is not written yet.
-- Of the 30 mutant rows, only the nvr_comp and nvr_dpwm shares (tested by the unit testbenches)
-  run in CI. M06 survives its unit test and its equivalence proof against the product module did
-  not finish within an hour, so it is not in CI. The shares of nvr_ctrl, nvr_sense, nvr_share,
-  nvr_phase and nvr_prot (M11 to M30) are drawn and committed but not run to completion: each
-  needs its own build of the top-level testbench, about 20 minutes on a loaded 8-core machine,
-  so they need a faster run before they can join CI. M25 (`NUM_RAILS > 1` to `>= 1`) looks
-  equivalent in both builds and will need a proof.
-- The default coefficients settle slowly after soft start and load steps (tests wait 40,000 cycles
-  before a tight window), and at 400 kHz with six or fewer phases the loop is close to unstable.
-- The reference model accepts a small set of named tolerances where it cannot yet predict the
-  design (current-ADC driven isolations, overcurrent cuts, pulse edges as bounds). They are
-  listed in `doc/verification.rst`.
-- A voltage ADC that stops answering during an OV crowbar holds the rail low until `EN` is cleared,
-  because the crowbar ends only on a sample at or below `OV_RELEASE`.
-- The proof of nvr_dpwm takes 8 to 13 minutes, so `make formal` is not part of CI.
+- Regressions of this revision, tests that passed before and fail now: `duty_clamp_windup` (the
+  soft start holds the low side off while it rises, and with `DMAX` at 5.5% the diode path keeps
+  the output near 0 V, so UV trips when run begins), `iadc_saturation_load_release` (the rail
+  faults after the load release), `last_phase_fault_replaced` and `shed_and_isolate_same_cycle`
+  (a rail left with no enabled phase), `slew_down_light_load_no_ov` (the rail faults during the
+  downward slews), `rail_isolation_busy` (the new add and shed monitor flags skipped periods of
+  rail 1 as missing pulses), `telemetry` (per-phase `CURRENT` against the plant at 8 A),
+  `vadc_timeout_hiccup` and `vadc_timeout_latch` (the tests waited on a fault interrupt that
+  was still set from the previous fault; they now clear it before each wait, which has not been
+  run through the whole suite), and with the per-frequency coefficient sets `freq_change_n12` and
+  `load_steps_and_slew` (both pass with the earlier default set). The likely common cause is that
+  the default map of the large build splits the phases 6 and 6, so each rail samples at 6 times
+  the switching frequency, while the coefficient sets of the large build are designed for 12, and
+  the normalization by 12 over the driving count doubles the gain of such a rail. Normalizing by
+  the rail's own assigned count (S over the driving count) and designing a set per S would remove
+  the mismatch; neither is done yet.
+- `hiccup_restart_recovers` fails: the restart no longer trips OV, but with 20 A drawn the output
+  is near 0.74 V when the rail enters run, below the test's window, because the output lags the
+  ramp on the diode path.
+- `shed_12_to_3_then_load_step` fails: the rail stays in its window, but the sized add decides on
+  the rail current of the transient (165 A) and ends with 6 active phases where the test expects
+  the 5 that the steady 140 A calls for.
+- `shed_then_full_load_400k` and `shed_then_full_load_2m` fail: at 400 kHz the output is at 0 V
+  after the step (cause not found), and at 2 MHz the step from 120 A to 480 A on three phases
+  takes the output below UV.
+- The default coefficient sets are designed for a rail that holds every phase of its build
+  (12 or 4). A rail of a split large build samples at its own S times the switching frequency and
+  needs a set of its own, which is not designed yet.
+- `make ci` (lint, elab, coverage with the test run, formal and mutants) has not yet passed as a
+  whole on this revision, and its time on 2 cores is estimated, not measured, to exceed the CI
+  limit. Mutant rows M19, M27 and M30 have new killing tests that have not run in `make mutants`.
+- `make pnr` runs the small build unit by unit because it synthesizes to 59,846 cells. Only
+  nvr_phase has been laid out, on the previous revision: every net routed, no DRC violation,
+  setup +77.0 ps slow and +636.4 ps fast, hold +6.6 ps slow and -2.5 ps fast. The flow now repairs
+  hold with a 20 ps margin, which has not been rerun.
+- `make gls` synthesizes the small build and checks its reset from X in Icarus (passed on the
+  previous revision's netlist). The top-level test on the netlist is not written, so the target
+  fails.
+- The reference model still takes the rail state and the commit cycle from the design's trace
+  (the `S` and `C` lines). Its remaining tolerances are listed in `doc/verification.rst`.
+- The large build synthesizes to far more cells than the 30,000 to 45,000 estimate (nvr_dpwm,
+  nvr_sense and nvr_share are the largest).
