@@ -104,7 +104,8 @@ Targets are those of the requirements.
 | Phase and gain margin of the default coefficients, worst over every N of both builds at 400 kHz, 1 MHz and 2 MHz | 45 degrees, 6 dB | 49.7 degrees (large, 1 MHz, one phase), 10.1 dB (large, 400 kHz, one phase) | `make test` (`test-model`) |
 | Unit testbenches | all pass | nvr_comp and nvr_dpwm, every check passed | `make test` |
 | Proofs, every job in `dv/formal` | all pass | 20 of 20 pass | `make formal` |
-| Top-level tests, both builds | all pass | regressions, see the known issues | `make coverage` (its test run) |
+| Top-level tests, both builds | all pass | 89 passed, 23 failed, 6 known failures (before the last three test fixes), see the known issues | `make coverage` (its test run) |
+| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 99.0% of lines, 97.1% of branches, every cover point hit | `make coverage` (`scripts/coverage.py` on the run above) |
 | Large build, cells after synthesis | 30,000 to 45,000 (estimate) | 134,675 on the previous revision, not rerun | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 59,846 on the previous revision, so the layout runs unit by unit | `make pnr` (its synthesis step) |
 
@@ -122,9 +123,11 @@ Each line is a failing test, a missed target or something not built yet, with it
   (a rail left with no enabled phase), `slew_down_light_load_no_ov` (the rail faults during the
   downward slews), `rail_isolation_busy` (the new add and shed monitor flags skipped periods of
   rail 1 as missing pulses), `telemetry` (per-phase `CURRENT` against the plant at 8 A),
-  `vadc_timeout_hiccup` and `vadc_timeout_latch` (the tests waited on a fault interrupt that
-  was still set from the previous fault; they now clear it before each wait, which has not been
-  run through the whole suite), and with the per-frequency coefficient sets `freq_change_n12` and
+  `vadc_timeout_latch` (the restart now requests at once, and the test counts the timeout from
+  its own call instead of from the first unanswered request, so it sees 199 cycles against its
+  lower bound of 200; `vadc_timeout_hiccup` passes again since the tests clear the fault
+  interrupt before each wait), `iadc_timeout_hiccup` and `iadc_timeout_latch`, `cover_skip_modes`
+  and `cover_shed_and_isolate`, and in the small build `fast_add_and_hold` and `sized_add`, and with the per-frequency coefficient sets `freq_change_n12` and
   `load_steps_and_slew` (both pass with the earlier default set). The likely common cause is that
   the default map of the large build splits the phases 6 and 6, so each rail samples at 6 times
   the switching frequency, while the coefficient sets of the large build are designed for 12, and
