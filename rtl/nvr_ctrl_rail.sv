@@ -665,15 +665,11 @@ module nvr_ctrl_rail
   a_load_bypass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> (o_target == i_vsample));
 
-  // Fast add settings move only with a commit
-  a_fast_add_atomic :
+  // A commit copies the whole shadow in one edge, FAST_ADD included
+  a_commit_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && ((active_r.fast_level != $past(
-      active_r.fast_level
-  )) || (active_r.fast_hold != $past(
-      active_r.fast_hold
-  ))) |-> commit_r && (active_r == $past(
+  ) && commit_r |-> (active_r == $past(
       shadow_r
   )));
 
