@@ -20,8 +20,7 @@ PHASE_RATING = 40.0
 CODE_VOLTS = 0.5e-3
 TARGET_CODE = 1600
 
-# Builds and switching frequencies
-BUILDS = {"large": 12, "small": 4}
+# Switching frequencies
 FREQUENCIES = {"400k": 1500, "1m": 600, "2m": 300}
 FREQUENCY_NAMES = {"400k": "400 kHz", "1m": "1 MHz", "2m": "2 MHz"}
 DESIGN_PHASES = 12
@@ -65,19 +64,36 @@ DEFAULT_SHAPE = (65e3, 18e3, POLE_ESR, 1.2e6)
 DEFAULT_FS = 12e6
 DEFAULT_LOAD_RESISTANCE = VOUT / 50.0
 
-# Per-frequency sets: crossover on the twelve-phase plant, double zero, the ESR pole and a high
-# pole (Hz). The crossover is lower at 400 kHz because one phase alone takes a new width only
-# once per period, which costs margin in the sampled loop long before the averaged loop shows
-# it. The zeros sit between the one-phase (7.5 kHz) and twelve-phase (26 kHz) resonances. Lower
+# One set per sample count S and switching frequency, because a set belongs to its sample rate
+# (S samples per period). The counts are those that the tests map onto a regulating rail. Each
+# shape is the crossover on the twelve-phase plant, the double zero, the ESR pole and a high pole
+# (Hz). The zeros sit between the one-phase (7.5 kHz) and twelve-phase (26 kHz) resonances. Lower
 # zeros give more phase but too little integral gain, and an error left by a slew then takes
 # hundreds of microseconds to decay.
+#
+# The crossover is lower at 400 kHz because one phase alone takes a new width only once per
+# period, which costs margin in the sampled loop long before the averaged loop shows it. At
+# S = 1 and 400 kHz the zeros go down to 6 kHz, because with a 40 kHz crossover zeros at 8 kHz
+# and above leave less than 45 degrees.
 SHAPES = {
-    ("large", "400k"): (55e3, 10e3, POLE_ESR, 550e3),
-    ("large", "1m"): (80e3, 18e3, POLE_ESR, 800e3),
-    ("large", "2m"): (80e3, 18e3, POLE_ESR, 800e3),
-    ("small", "400k"): (60e3, 10e3, POLE_ESR, 600e3),
-    ("small", "1m"): (80e3, 14e3, POLE_ESR, 800e3),
-    ("small", "2m"): (80e3, 18e3, POLE_ESR, 800e3),
+    (1, "400k"): (40e3, 6e3, POLE_ESR, 400e3),
+    (1, "1m"): (80e3, 10e3, POLE_ESR, 800e3),
+    (1, "2m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (2, "400k"): (50e3, 8e3, POLE_ESR, 500e3),
+    (2, "1m"): (80e3, 12e3, POLE_ESR, 800e3),
+    (2, "2m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (3, "400k"): (55e3, 10e3, POLE_ESR, 550e3),
+    (3, "1m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (3, "2m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (4, "400k"): (60e3, 10e3, POLE_ESR, 600e3),
+    (4, "1m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (4, "2m"): (80e3, 18e3, POLE_ESR, 800e3),
+    (6, "400k"): (55e3, 10e3, POLE_ESR, 550e3),
+    (6, "1m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (6, "2m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (12, "400k"): (55e3, 10e3, POLE_ESR, 550e3),
+    (12, "1m"): (80e3, 18e3, POLE_ESR, 800e3),
+    (12, "2m"): (80e3, 18e3, POLE_ESR, 800e3),
 }
 
 
@@ -375,7 +391,7 @@ class Compensator:
         return min(max(output >> 14, DUTY_MIN), DUTY_MAX)
 
 
-def closed_loop(b_int, a_int, build, frequency, phases, load, start_code=TARGET_CODE, slew=0):
+def closed_loop(b_int, a_int, samples, frequency, phases, load, start_code=TARGET_CODE, slew=0):
     """Averaged plant with edge-timed pulses around the compensator arithmetic.
 
     After 100 us at the first load the load moves to the second and the target slews from
@@ -384,7 +400,6 @@ def closed_loop(b_int, a_int, build, frequency, phases, load, start_code=TARGET_
     sample outside 1% of the target.
     """
     period = FREQUENCIES[frequency]
-    samples = BUILDS[build]
     schedule = Schedule(period, samples, phases)
     half = period >> 1
     before, after = load
@@ -488,9 +503,8 @@ class Result:
         return self.worst_pm() >= PM_LIMIT and self.worst_gm() >= GM_LIMIT and settled
 
 
-def analyse(b_int, a_int, build, frequency, normalized=True, steps=False, delay=True):
+def analyse(b_int, a_int, samples, frequency, normalized=True, steps=False, delay=True):
     period = FREQUENCIES[frequency]
-    samples = BUILDS[build]
     results = []
     for phases in range(1, samples + 1):
         gain = normalization(phases) if normalized else 4096
@@ -507,9 +521,9 @@ def analyse(b_int, a_int, build, frequency, normalized=True, steps=False, delay=
                 result.delay_pm = None
         if steps:
             rating = PHASE_RATING * phases
-            result.peak, result.settle = closed_loop(b_int, a_int, build, frequency, phases, (0.25 * rating, rating))
+            result.peak, result.settle = closed_loop(b_int, a_int, samples, frequency, phases, (0.25 * rating, rating))
             result.lag, result.slew_settle = closed_loop(
-                b_int, a_int, build, frequency, phases, (0.25 * rating, 0.25 * rating), SLEW_FROM, SLEW_RATE
+                b_int, a_int, samples, frequency, phases, (0.25 * rating, 0.25 * rating), SLEW_FROM, SLEW_RATE
             )
         results.append(result)
     return results
@@ -566,7 +580,7 @@ def default_set():
 
 def default_file():
     b_int, a_int = default_set()
-    results = analyse(b_int, a_int, "large", "1m")
+    results = analyse(b_int, a_int, 12, "1m")
     header = [
         "Generated by dv/model/design_coefficients.py, do not edit.",
         "Recorded-sequence set: twelve phases at 12 MS/s, crossover 65 kHz on a 16 mOhm load.",
@@ -576,14 +590,17 @@ def default_file():
     return coefficient_text(b_int, a_int, header)
 
 
-def set_file(build, frequency, b_int, a_int, results):
-    crossover, zero, pole_low, pole_high = SHAPES[(build, frequency)]
-    samples = BUILDS[build]
+def set_name(samples, frequency):
+    return f"coef_s{samples}_{frequency}"
+
+
+def set_file(samples, frequency, b_int, a_int, results):
+    crossover, zero, pole_low, pole_high = SHAPES[(samples, frequency)]
     period = FREQUENCIES[frequency]
     header = [
         "Generated by dv/model/design_coefficients.py, do not edit.",
-        f"{build.capitalize()} build at {FREQUENCY_NAMES[frequency]}: P {period}, S {samples}, "
-        f"{CLOCK * samples / period / 1e6:g} MS/s, error normalized by round(4096 * 12 / N).",
+        f"S {samples} at {FREQUENCY_NAMES[frequency]}: P {period}, {CLOCK * samples / period / 1e6:g} MS/s, "
+        f"error normalized by round(4096 * 12 / N).",
         f"Type III for the twelve-phase plant: crossover {crossover / 1e3:g} kHz, double zero "
         f"{zero / 1e3:g} kHz, poles {pole_low / 1e3:.0f} and {pole_high / 1e3:.0f} kHz.",
         plant_line(),
@@ -592,10 +609,10 @@ def set_file(build, frequency, b_int, a_int, results):
     return coefficient_text(b_int, a_int, header)
 
 
-def print_margins(title, build, frequency, results):
+def print_margins(title, samples, frequency, results):
     print(title)
     print(
-        f"{'build':6} {'fsw':5} {'N':>2} {'G(N)':>6} {'fc kHz':>7} {'PM deg':>7} {'delay PM':>8} "
+        f"{'S':>2} {'fsw':5} {'N':>2} {'G(N)':>6} {'fc kHz':>7} {'PM deg':>7} {'delay PM':>8} "
         f"{'GM dB':>6} {'exact GM':>8} {'step mV':>7} {'settle us':>9} {'slew mV':>7} {'settle us':>9}"
     )
     for r in results:
@@ -604,7 +621,7 @@ def print_margins(title, build, frequency, results):
         slew_settle = None if r.slew_settle is None else r.slew_settle * 1e6
         lag = None if r.lag is None else r.lag * 1e3
         print(
-            f"{build:6} {frequency:5} {r.phases:2d} {r.gain:6d} {r.crossover / 1e3:7.1f} {figure(r.pm):>7} "
+            f"{samples:2d} {frequency:5} {r.phases:2d} {r.gain:6d} {r.crossover / 1e3:7.1f} {figure(r.pm):>7} "
             f"{('' if r.delay_found else '>') + figure(r.delay_pm):>8} {figure(r.gm):>6} {figure(r.exact_gm):>8} {figure(peak, 0):>7} "
             f"{figure(settle, 0):>9} {figure(lag, 0):>7} {figure(slew_settle, 0):>9}"
         )
@@ -613,12 +630,12 @@ def print_margins(title, build, frequency, results):
 
 def print_summary(title, rows):
     print(title)
-    print(f"{'set':18} {'build':6} {'fsw':5} {'fc kHz':>9} {'PM deg':>8} {'GM dB':>8} {'misses':>6}")
-    for name, build, frequency, results in rows:
+    print(f"{'set':18} {'S':>2} {'fsw':5} {'fc kHz':>9} {'PM deg':>8} {'GM dB':>8} {'misses':>6}")
+    for name, samples, frequency, results in rows:
         pm, gm, low, high = worst(results)
         misses = sum(not r.passes() for r in results)
         print(
-            f"{name:18} {build:6} {frequency:5} {low / 1e3:4.0f}-{high / 1e3:<4.0f} {figure(pm):>8} "
+            f"{name:18} {samples:2d} {frequency:5} {low / 1e3:4.0f}-{high / 1e3:<4.0f} {figure(pm):>8} "
             f"{figure(gm):>8} {misses:6d}"
         )
     print()
@@ -627,7 +644,7 @@ def print_summary(title, rows):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("output", nargs="?", help="write only the recorded-sequence set to this file")
-    parser.add_argument("--out", help="folder for coef_default.txt and the six per-frequency sets")
+    parser.add_argument("--out", help="folder for coef_default.txt and the sets per sample count and frequency")
     parser.add_argument("--compare", action="store_true", help="also show every set without normalization")
     args = parser.parse_args()
 
@@ -640,32 +657,31 @@ def main():
     rows = []
     plain_rows = []
     failed = False
-    for build, frequency in SHAPES:
-        samples = BUILDS[build]
+    for samples, frequency in SHAPES:
+        name = set_name(samples, frequency)
         fs = CLOCK * samples / FREQUENCIES[frequency]
         try:
-            b_int, a_int = quantize(SHAPES[(build, frequency)], fs)
+            b_int, a_int = quantize(SHAPES[(samples, frequency)], fs)
         except ValueError as error:
-            print(f"coef_{build}_{frequency}: {error}")
+            print(f"{name}: {error}")
             print("FAILED")
             return 1
-        results = analyse(b_int, a_int, build, frequency, steps=True)
-        print_margins(f"coef_{build}_{frequency}, error normalized", build, frequency, results)
+        results = analyse(b_int, a_int, samples, frequency, steps=True)
+        print_margins(f"{name}, error normalized", samples, frequency, results)
         failed |= not all(r.passes() for r in results)
-        name = f"coef_{build}_{frequency}"
-        rows.append((name, build, frequency, results))
-        texts[name + ".txt"] = set_file(build, frequency, b_int, a_int, results)
+        rows.append((name, samples, frequency, results))
+        texts[name + ".txt"] = set_file(samples, frequency, b_int, a_int, results)
         if args.compare:
-            plain = analyse(b_int, a_int, build, frequency, normalized=False, delay=False)
-            plain_rows.append((name + " raw", build, frequency, plain))
+            plain = analyse(b_int, a_int, samples, frequency, normalized=False, delay=False)
+            plain_rows.append((name + " raw", samples, frequency, plain))
 
     if args.compare:
         b_int, a_int = default_set()
-        for build, frequency in SHAPES:
+        for samples, frequency in SHAPES:
             for normalized in (False, True):
                 label = "coef_default" + ("" if normalized else " raw")
-                results = analyse(b_int, a_int, build, frequency, normalized=normalized, delay=False)
-                plain_rows.append((label, build, frequency, results))
+                results = analyse(b_int, a_int, samples, frequency, normalized=normalized, delay=False)
+                plain_rows.append((label, samples, frequency, results))
 
     print_summary("Worst case per set, error normalized", rows)
     if args.compare:

@@ -21,6 +21,13 @@ for file in "$cases"/coef_*.txt; do
     failed=1
   fi
 done
+for file in "$scratch"/coef_*.txt; do
+  name=$(basename "$file")
+  if [ ! -e "$cases/$name" ]; then
+    echo "$name is designed but missing from the cases folder"
+    failed=1
+  fi
+done
 cp "$cases/coef_default.txt" "$scratch/"
 python3 "$model/gen_cases.py" --out "$scratch" > /dev/null || failed=1
 for file in "$cases"/*.txt; do
