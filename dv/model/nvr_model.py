@@ -55,6 +55,25 @@ RAIL_OFF = 0
 RAIL_SOFT_START = 1
 RAIL_RUN = 2
 RAIL_FAULT = 3
+STATE_NAMES = ("off", "soft start", "run", "fault")
+
+# Protection states
+PROT_NORMAL = "normal"
+PROT_CROWBAR = "crowbar"
+PROT_HICCUP = "hiccup"
+PROT_LATCHED = "latched"
+HICCUP_UNIT = 1024
+
+# The specification does not fix the cycle in which a raised rail fault, or the end of a hiccup,
+# shows in the rail and protection states, so a change 1 or 2 cycles after its cause is accepted
+# (Rail sequencing, Rail faults)
+RESPONSE_EARLIEST = 1
+RESPONSE_LATEST = 2
+
+# A fault clear of a latched rail has no stated latency, so its soft start may begin 1 to 4 cycles
+# after the write (Rail sequencing, Rail faults)
+CLEAR_EARLIEST = 1
+CLEAR_LATEST = 4
 
 # Fault codes
 FAULT_STAGE = 1
@@ -419,11 +438,27 @@ class RailModel:
         self.direct = {"CTRL": 0, "VADC_TIMEOUT": 0x80, "HICCUP": 0x40, "TELEM_CFG": 4}
         self.coef = [[0] * NUM_COEFS, [0] * NUM_COEFS]
         self.commit_request = None
-        self.write_commit = None
+        self.moved_from = None
         self.commits = []
         self.state = RAIL_OFF
         self.state_cycle = 0
         self.run_cycle = None
+
+        # Sequencing and protection, predicted from the ports
+        self.prot = PROT_NORMAL
+        self.prot_log = []
+        self.state_log = []
+        self.status_logs = {"code": [], "restarts": []}
+        self.token = 0
+        self.slew_loaded = None
+        self.fault_cycle = None
+        self.restarts = 0
+        self.outstanding = deque()
+        self.answered = set()
+        self.request_token = 0
+        self.period_change = None
+        self.predicted_states = []
+        self.predicted_commits = []
         self.comp = CompensatorRail()
         self.droop = Timeline(0)
         self.next_banks = [0]
@@ -439,8 +474,6 @@ class RailModel:
         self.window_uv = self.active["UV"] & 0xFFF
         self.window_wide = False
         self.crowbar = False
-        self.ov_seen = None
-        self.uv_seen = None
         self.duties = []
         self.trimmed = {}
         self.traced_current = {}
@@ -463,7 +496,10 @@ class RailModel:
         self.undecided = None
 
     def commit_pending(self, cycle):
-        return self.commit_request is not None and cycle > self.commit_request
+        """COMMIT_PENDING in a cycle, high from the cycle after the request to the move."""
+        if self.commit_request is not None and cycle > self.commit_request:
+            return True
+        return self.last_commit == cycle + 1 and self.moved_from is not None and self.moved_from < cycle
 
     def active_bank(self):
         return self.active["BANK"] & 1
@@ -524,6 +560,7 @@ class TraceModel:
         self.queue = []
         self.sequence = 0
         self.timeout_floor = -1
+        self.trace_end = NEVER
 
     def later(self, cycle, action, *args, order=2):
         """Run an action once every trace line of the given cycle has been seen."""
@@ -576,10 +613,15 @@ class TraceModel:
 
     def coef_write_refusal(self, rail, bank, cycle):
         """Expected refusal of a coefficient write, and whether it is certain."""
-        if bank == rail.active_bank():
-            return True, abs(cycle - rail.last_commit) > 1
-        if rail.commit_pending(cycle) and (rail.shadow["BANK"] & 1) != rail.active_bank():
-            return True, cycle - rail.commit_request > 1
+        judged = cycle - 1
+        if bank == rail.bank_at(judged):
+            return True, True
+        if rail.commit_pending(judged) and (rail.shadow["BANK"] & 1) != rail.bank_at(judged):
+            return True, True
+        if rail.last_commit == cycle:
+            return False, True
+
+        # The cycle in which SWAP_DONE rises again is not fixed (Coefficient banks)
         if rail.swap == "committed":
             running = rail.state in (RAIL_SOFT_START, RAIL_RUN)
             return running, cycle - rail.last_commit > 1
@@ -689,14 +731,10 @@ class TraceModel:
             return
         if access == "S":
             new = ((rail.shadow[name] & ~mask) | (data & mask)) & wmask
-            pending = rail.commit_pending(cycle)
-            edge = rail.commit_request is not None and cycle - rail.commit_request <= 1
-            refuse = pending
+            refuse = rail.commit_pending(cycle - 1)
             if name == "PERIOD" and not (PERIOD_MIN <= new <= PERIOD_MAX):
                 refuse = True
-                edge = False
-            if not edge:
-                check.ok(err == int(refuse), f"{label} 0x{data:x}: expected PSLVERR {int(refuse)}, seen {err}")
+            check.ok(err == int(refuse), f"{label} 0x{data:x}: expected PSLVERR {int(refuse)}, seen {err}")
             if not err:
                 rail.shadow[name] = new
             return
@@ -712,14 +750,9 @@ class TraceModel:
             if err:
                 return
             rail.direct["CTRL"] = new
-            if (data & mask) >> 8 & 1 and rail.state == RAIL_OFF:
-                # An off rail takes its shadow at the edge that ends the write
-                self.commit(cycle + 1, index)
-                rail.write_commit = cycle + 1
-            elif (data & mask) >> 8 & 1 and rail.commit_request is None:
-                rail.commit_request = cycle
-            if enable_before and not (new & 1) and rail.commit_request is not None:
-                rail.commit_request = cycle
+            written = data & mask
+            self.control_write(cycle, index, bool(enable_before), bool(new & 1), written >> 8 & 1,
+                               written >> 9 & 1)
             return
         check.ok(err == 0, f"{label}: expected no PSLVERR, seen {err}")
         if not err:
@@ -755,16 +788,17 @@ class TraceModel:
             elif name == "STATUS":
                 self.check_status(cycle, index, data)
             elif name == "CTRL":
-                pending = int(rail.commit_request is not None)
-                expected = rail.direct["CTRL"] | (pending << 8)
-                if rail.commit_request is not None and cycle - rail.commit_request <= 1:
-                    expected = None
+                expected = rail.direct["CTRL"] | (int(rail.commit_pending(cycle - 1)) << 8)
             elif access == "RW":
                 expected = rail.direct[name]
             elif name == "OVERRUN":
                 expected = rail.overrun
             elif name == "TELEM_I":
                 self.check_telem_current(cycle, index, data)
+            elif name == "SLEW_VALUE":
+                expected = self.target_at(rail, cycle - 1)
+            elif name == "FAULT_STATUS":
+                self.check_fault_status(cycle, index, data)
         elif kind == "coef":
             bank, coef_index = offset
             expected = self.rails[index].coef[bank][coef_index] & 0xFFFFFFFF
@@ -796,6 +830,19 @@ class TraceModel:
         else:
             self.check.ok((data >> 24) & 0xF == healthy, f"{label}: healthy count, expected {healthy}")
         rail = self.rails[index]
+        state, prot = self.status_at(rail, cycle - 1)
+        self.check.ok(data & 0x7 == state, f"{label}: rail state, expected {STATE_NAMES[state]}")
+        if prot is not None:
+            code = (PROT_NORMAL, PROT_CROWBAR, PROT_HICCUP, PROT_LATCHED).index(prot)
+            self.check.ok((data >> 4) & 0x3 == code, f"{label}: protection state, expected {prot}")
+        pending = int(rail.commit_pending(cycle - 1))
+        self.check.ok((data >> 8) & 1 == pending, f"{label}: COMMIT_PENDING, expected {pending}")
+
+        # SLEW_DONE, not judged next to a commit or in the hand-over cycle of a first sample
+        target = self.target_at(rail, cycle - 1, fraction=True)
+        if target is not None and rail.last_commit < cycle - 1 and rail.slew_loaded != cycle - 1:
+            done = int(target == rail.active["VTARGET"] << 16)
+            self.check.ok((data >> 9) & 1 == done, f"{label}: SLEW_DONE, expected {done}")
         if rail.state in (RAIL_SOFT_START, RAIL_RUN) and cycle - rail.state_cycle > 2:
             low, high = rail.count.at(cycle - 1)
             count = (data >> 16) & 0xF
@@ -804,6 +851,18 @@ class TraceModel:
             count = data >> 28
             self.check.ok(low <= count <= high, f"{label}: driving count {count}, expected {low}..{high}")
         self.check.ok(data & 0x0000F0C8 == 0, f"{label}: reserved bits set")
+
+    def check_fault_status(self, cycle, index, data):
+        label = f"R @{cycle} rail {index} FAULT_STATUS 0x{data:x}"
+        rail = self.rails[index]
+        self.check.ok(data & ~0xF0F == 0, f"{label}: reserved bits set")
+        codes = self.logged_status(rail, "code", cycle - 1, {0})
+        if codes is not None:
+            self.check.ok(data & 0xF in codes, f"{label}: fault code, expected one of {sorted(codes)}")
+        restarts = self.logged_status(rail, "restarts", cycle - 1, 0)
+        if restarts is not None:
+            self.check.ok((data >> 8) & 0xF == min(restarts, 15),
+                          f"{label}: consecutive restarts, expected {restarts}")
 
     def check_trim(self, cycle, phase, data):
         label = f"R @{cycle} phase {phase} TRIM 0x{data:x}"
@@ -841,10 +900,7 @@ class TraceModel:
                                   f"{label}: stamp {stamp} outside {low}..{high}")
                 del self.expected_records[position]
                 return
-        if code in (FAULT_STAGE, FAULT_DEAD, FAULT_IADC_TIMEOUT, FAULT_OV, FAULT_UV):
-            self.check.ok(False, f"{label}: no such fault was seen")
-        else:
-            self.check.note(f"{label}: not predicted by the model, accepted")
+        self.check.ok(False, f"{label}: no such fault was seen")
 
 
     # Phase map and current settings
@@ -874,18 +930,245 @@ class TraceModel:
 
     # Rail events
 
-    def logged_commit(self, cycle, index):
+    # Rail sequencing, predicted from the ports
+
+    def traced_cycle(self, kind, index, value, earliest, latest, default):
+        """Align a change that the specification allows anywhere in a window with its trace line."""
+        for cycle, traced in self.segment.get((kind, index), ()):
+            if earliest <= cycle <= latest and traced == value:
+                return cycle
+        return default
+
+    def move_rail(self, index, cycle, state, earliest=None, latest=None, token=None):
+        """Rail state change seen from a cycle on, applied at the edge before it."""
+        if earliest is not None:
+            cycle = self.traced_cycle("S", index, state, earliest, latest, cycle)
+        window = (cycle, cycle) if earliest is None else (earliest, latest)
+        self.later(cycle - 1, self.rail_edge, index, cycle, state, window, token, order=9)
+
+    def rail_edge(self, due, index, cycle, state, window, token):
         rail = self.rails[index]
-        if rail.commit_request is None and rail.write_commit == cycle:
+        if token is not None and token != rail.token:
             return
-        self.commit(cycle, index)
+        if state != RAIL_OFF and not rail.direct["CTRL"] & 1:
+            return
+        if rail.state != state:
+            rail.predicted_states.append(window + (state,))
+        self.state_change(cycle, index, state)
+
+    def control_write(self, cycle, index, enable_before, enable, commit, clear):
+        """EN, COMMIT and FAULT_CLEAR of an accepted CTRL write completing in a cycle."""
+        rail = self.rails[index]
+        if commit and rail.state == RAIL_OFF:
+            # An off rail takes its shadow at the edge that ends the write
+            self.commit(cycle + 1, index)
+        elif commit and not rail.commit_pending(cycle - 1):
+            rail.commit_request = cycle
+        if enable_before and not enable:
+            if rail.commit_request is not None:
+                self.commit(cycle + 1, index)
+            rail.token += 1
+            self.move_rail(index, cycle + 1, RAIL_OFF)
+            return
+        if enable and not enable_before and rail.state == RAIL_OFF:
+            rail.token += 1
+            self.move_rail(index, cycle + 1, RAIL_SOFT_START)
+            return
+        if clear:
+            self.set_restarts(rail, 0, cycle + 1)
+            if rail.prot == PROT_LATCHED and enable:
+                self.set_prot(rail, PROT_NORMAL, cycle + CLEAR_EARLIEST, cycle + CLEAR_LATEST)
+                rail.token += 1
+                self.move_rail(index, cycle + CLEAR_EARLIEST, RAIL_SOFT_START, cycle + CLEAR_EARLIEST,
+                               cycle + CLEAR_LATEST, rail.token)
+
+    def rail_fault(self, cycle, index, code, earliest=None, latest=None):
+        """A rail fault raised in a cycle, and the response it starts (Rail faults)."""
+        rail = self.rails[index]
+        if rail.state == RAIL_OFF:
+            return
+        if earliest is not None:
+            cycle = self.traced_cycle("S", index, RAIL_FAULT, earliest + RESPONSE_EARLIEST,
+                                      latest + RESPONSE_LATEST, latest + RESPONSE_LATEST) - RESPONSE_EARLIEST
+        if rail.prot == PROT_NORMAL and rail.state in (RAIL_SOFT_START, RAIL_RUN):
+            self.add_record(cycle, code, index, 0)
+            rail.fault_cycle = cycle
+            rail.fault_code = code
+            self.log_status(rail, "code", {code}, cycle + RESPONSE_EARLIEST, cycle + RESPONSE_LATEST)
+            rail.token += 1
+            earliest = cycle if earliest is None else earliest
+            latest = cycle if latest is None else latest
+            self.move_rail(index, latest + RESPONSE_LATEST, RAIL_FAULT, earliest + RESPONSE_EARLIEST,
+                           latest + RESPONSE_LATEST)
+            if code == FAULT_OV:
+                self.set_prot(rail, PROT_CROWBAR, cycle + RESPONSE_EARLIEST, cycle + RESPONSE_LATEST)
+                rail.crowbar = True
+            else:
+                self.fault_response(cycle, index)
+            return
+        if rail.fault_cycle == cycle:
+            # OV wins over another fault of the same cycle, both are logged
+            self.add_record(cycle, code, index, 0)
+            self.log_status(rail, "code", rail.status_logs["code"][-1][2] | {code}, cycle + RESPONSE_EARLIEST,
+                            cycle + RESPONSE_LATEST)
+            if code == FAULT_OV and rail.prot != PROT_CROWBAR:
+                rail.token += 1
+                self.set_prot(rail, PROT_CROWBAR, cycle + RESPONSE_EARLIEST, cycle + RESPONSE_LATEST)
+                rail.crowbar = True
+            return
+        if rail.prot == PROT_CROWBAR and code == FAULT_VADC_TIMEOUT:
+            # A timeout ends the crowbar as it would end run
+            self.add_record(cycle, code, index, 0)
+            self.log_status(rail, "code", {code}, cycle + RESPONSE_EARLIEST, cycle + RESPONSE_LATEST)
+            rail.fault_code = code
+            self.end_crowbar(cycle, index)
+
+    def log_status(self, rail, key, value, earliest, latest=None):
+        log = rail.status_logs[key]
+        log.append((earliest, earliest if latest is None else latest, value))
+        del log[:-8]
+
+    def logged_status(self, rail, key, cycle, default):
+        """A logged STATUS or FAULT_STATUS field in a cycle, None inside the window of a change."""
+        value = default
+        for earliest, latest, new in rail.status_logs[key]:
+            if latest <= cycle:
+                value = new
+            elif earliest <= cycle:
+                value = None
+        return value
+
+    def set_restarts(self, rail, count, earliest, latest=None):
+        rail.restarts = count
+        self.log_status(rail, "restarts", count, earliest, latest)
+
+    def run_long_enough(self, cycle, index, entered):
+        """Restarts stop counting as consecutive after a hiccup time in run with protection normal."""
+        rail = self.rails[index]
+        if rail.state == RAIL_RUN and rail.run_cycle == entered and rail.prot == PROT_NORMAL:
+            self.set_restarts(rail, 0, cycle, cycle + RESPONSE_LATEST)
+
+    def set_prot(self, rail, prot, earliest, latest=None):
+        """Protection state, seen in STATUS from a cycle or from somewhere in a window."""
+        rail.prot = prot
+        rail.prot_log.append((earliest, earliest if latest is None else latest, prot))
+        del rail.prot_log[:-8]
+
+    def status_at(self, rail, cycle):
+        """Rail and protection state in a cycle, None where a change may or may not have happened."""
+        state = RAIL_OFF
+        for first, value in rail.state_log:
+            if first <= cycle:
+                state = value
+        prot = PROT_NORMAL
+        for earliest, latest, value in rail.prot_log:
+            if latest <= cycle:
+                prot = value
+            elif earliest <= cycle:
+                prot = None
+        return state, prot
+
+    def end_crowbar(self, cycle, index):
+        rail = self.rails[index]
+        rail.crowbar = False
+        self.fault_response(cycle, index)
+
+    def fault_response(self, cycle, index):
+        """Hiccup, or latch-off with LATCH_MODE, after a fault or the end of a crowbar."""
+        rail = self.rails[index]
+        self.clear_requests(rail)
+        if rail.direct["CTRL"] >> 1 & 1:
+            self.set_prot(rail, PROT_LATCHED, cycle + RESPONSE_EARLIEST, cycle + RESPONSE_LATEST)
+            return
+        self.set_prot(rail, PROT_HICCUP, cycle + RESPONSE_EARLIEST, cycle + RESPONSE_LATEST)
+        rail.token += 1
+        end = cycle + self.hiccup_time(index)
+        self.later(end, self.hiccup_end, index, end, rail.token, order=8)
+
+    def hiccup_time(self, index):
+        return (self.rails[index].direct["HICCUP"] & 0xFFFF) * HICCUP_UNIT
+
+    def hiccup_end(self, due, index, end, token):
+        """The hiccup time is over: restart with a soft start, or latch at the retry limit."""
+        rail = self.rails[index]
+        if token != rail.token or rail.prot != PROT_HICCUP:
+            return
+        earliest = end + RESPONSE_EARLIEST
+        latest = end + RESPONSE_LATEST
+        limit = (rail.direct["HICCUP"] >> 16) & 0xF
+        if (limit and rail.restarts + 1 > limit) or self.healthy_assigned(index) == 0:
+            self.set_prot(rail, PROT_LATCHED, earliest, latest)
+            self.add_record(end, FAULT_RETRY_LIMIT, index, 0)
+            # Whether a retry-limit latch is a rail fault code of its own is not specified
+            self.log_status(rail, "code", rail.status_logs["code"][-1][2] | {FAULT_RETRY_LIMIT}, earliest,
+                            latest)
+            return
+        self.set_restarts(rail, rail.restarts + 1, earliest, latest)
+        self.set_prot(rail, PROT_NORMAL, earliest, latest)
+        self.move_rail(index, latest, RAIL_SOFT_START, earliest, latest, rail.token)
+
+    def plan_run(self, index, cycle):
+        """Soft start ends in the cycle after the first cycle from h + 1 on with T on the target."""
+        rail = self.rails[index]
+        if rail.state != RAIL_SOFT_START or rail.slew is None or rail.prot != PROT_NORMAL:
+            return
+        self.slew_advance(rail, cycle)
+        frac, _ = rail.slew
+        first = max(cycle, rail.slew_loaded + 1)
+        rate = rail.active["SLEW"]
+        goal = rail.active["VTARGET"] << 16
+        gap = abs(goal - frac)
+        steps = first - cycle
+        if rate == 0:
+            reach = first if steps >= 1 or gap == 0 else first + 1
+        else:
+            reach = max(first, cycle + -(-gap // rate))
+        rail.token += 1
+        self.move_rail(index, reach + 1, RAIL_RUN, token=rail.token)
+
+    # Voltage ADC requests and their timeout
+
+    def clear_requests(self, rail):
+        rail.outstanding.clear()
+        rail.answered.clear()
+        rail.request_token += 1
+
+    def voltage_request(self, cycle, index):
+        rail = self.rails[index]
+        rail.requests.append(cycle)
+        tracked = rail.state in (RAIL_SOFT_START, RAIL_RUN) or rail.prot == PROT_CROWBAR
+        timeout = rail.direct["VADC_TIMEOUT"] & 0xFFF
+        if rail.state == RAIL_OFF or not tracked or not timeout:
+            return
+        rail.outstanding.append(cycle)
+        self.later(cycle + timeout + 1, self.request_timeout, index, cycle, rail.request_token, order=3)
+
+    def voltage_answer(self, cycle, index):
+        """Each strobe answers the oldest request still inside its timeout."""
+        rail = self.rails[index]
+        timeout = rail.direct["VADC_TIMEOUT"] & 0xFFF
+        while rail.outstanding and rail.outstanding[0] + timeout < cycle:
+            rail.outstanding.popleft()
+        if rail.outstanding and rail.outstanding[0] < cycle:
+            rail.answered.add(rail.outstanding.popleft())
+
+    def request_timeout(self, cycle, index, request, token):
+        rail = self.rails[index]
+        if token != rail.request_token or request in rail.answered:
+            rail.answered.discard(request)
+            return
+        if rail.state == RAIL_OFF:
+            return
+        self.rail_fault(cycle, index, FAULT_VADC_TIMEOUT)
 
     def commit(self, cycle, index):
         rail = self.rails[index]
         old_bank = rail.active_bank()
         old_period = rail.active["PERIOD"]
+        rail.moved_from = rail.commit_request
         rail.active = dict(rail.shadow)
         rail.commits.append((cycle, dict(rail.active)))
+        rail.predicted_commits.append((cycle, cycle))
         rail.commit_request = None
         rail.last_commit = cycle
         if rail.active_bank() != old_bank:
@@ -904,21 +1187,32 @@ class TraceModel:
         # A new P takes over the period that began at the boundary before the commit
         period = rail.active["PERIOD"]
         if period != old_period and rail.next_boundary is not None and rail.last_boundary is not None:
+            rail.period_change = (rail.last_boundary, old_period)
             if cycle == rail.last_boundary + 1:
                 rail.next_boundary = rail.last_boundary + period
                 self.later(rail.next_boundary, self.boundary, index)
             else:
                 self.check.note(f"C @{cycle} rail {index}: P changed {cycle - rail.last_boundary} cycles "
                                 f"after the boundary")
+        self.plan_run(index, cycle)
 
     def state_change(self, cycle, index, state):
         rail = self.rails[index]
         previous = rail.state
         rail.state = state
+        rail.state_log.append((cycle, state))
+        del rail.state_log[:-8]
         rail.state_cycle = cycle
         if state in (RAIL_OFF, RAIL_FAULT) or (state == RAIL_SOFT_START and previous != RAIL_SOFT_START):
+            # An update still in flight when the rail leaves is abandoned (Compensator arithmetic).
+            # Protection may have left normal a cycle or two earlier, so a duty due up to this
+            # cycle may or may not come.
+            kept = deque()
             for sample in rail.pending:
-                sample.optional = True
+                if sample.traced_at <= cycle:
+                    sample.optional = True
+                    kept.append(sample)
+            rail.pending = kept
             rail.held = None
         if state == RAIL_SOFT_START and previous in (RAIL_OFF, RAIL_FAULT):
             rail.comp.clear()
@@ -930,6 +1224,7 @@ class TraceModel:
             self.start_phases(cycle, index)
         if state == RAIL_RUN:
             rail.run_cycle = cycle
+            self.later(cycle + self.hiccup_time(index), self.run_long_enough, index, cycle)
         if state in (RAIL_OFF, RAIL_FAULT):
             rail.slew = None
             for phase in rail.members:
@@ -940,10 +1235,12 @@ class TraceModel:
             rail.above = rail.below = (0, 0)
         if state == RAIL_FAULT:
             rail.comp.clear()
-            if rail.ov_seen is not None:
-                rail.crowbar = True
         if state == RAIL_OFF:
             rail.crowbar = False
+            self.set_prot(rail, PROT_NORMAL, cycle)
+            self.set_restarts(rail, 0, cycle)
+            rail.period_change = None
+            self.clear_requests(rail)
             rail.window_ov = rail.active["OV"] & 0xFFF
             rail.window_uv = rail.active["UV"] & 0xFFF
             rail.window_wide = False
@@ -952,11 +1249,11 @@ class TraceModel:
             rail.next_boundary = None
             rail.last_boundary = None
             rail.telem_current.set(cycle, cycle + 1, 0)
-        if state in (RAIL_OFF, RAIL_FAULT):
-            rail.ov_seen = None
-            rail.uv_seen = None
         if state == RAIL_SOFT_START:
             rail.crowbar = False
+            rail.slew_loaded = None
+            if previous != RAIL_SOFT_START:
+                self.clear_requests(rail)
 
         # The master counter starts at 0 in the first cycle out of off
         if previous == RAIL_OFF and state != RAIL_OFF:
@@ -979,26 +1276,35 @@ class TraceModel:
         rail = self.rails[index]
         check = self.check
         traced = rail.trimmed.pop(cycle, None)
+        if cycle > self.trace_end:
+            return
+        if rail.state == RAIL_OFF:
+            # A rail turned off between strobe and hand-over drops the sample
+            check.ok(traced is None, f"E @{cycle} rail {index}: sample handed over on an off rail")
+            return
         if traced is not None:
             check.ok(traced[0] == value, f"E @{cycle} rail {index}: trimmed {traced[0]}, expected {value} "
                      f"from the strobe at {strobe}")
-        elif rail.state in (RAIL_SOFT_START, RAIL_RUN):
-            check.note(f"E @{cycle} rail {index}: no trimmed sample traced for the strobe at {strobe}")
+        else:
+            check.ok(False, f"E @{cycle} rail {index}: no trimmed sample traced for the strobe at {strobe}")
 
+        # Crowbar release, by samples handed over after the crowbar started
+        if rail.prot == PROT_CROWBAR and rail.fault_cycle < cycle and \
+                value <= (rail.active["OV"] >> 16) & 0xFFF:
+            self.end_crowbar(cycle, index)
         self.check_window(cycle, index, value)
-        if rail.crowbar and value <= (rail.active["OV"] >> 16) & 0xFFF:
-            rail.crowbar = False
 
-        # A sample in the cycle of a state change may or may not reach the filter
-        edge = cycle == rail.state_cycle
-        if rail.state not in (RAIL_SOFT_START, RAIL_RUN) and not edge:
+        # The compensator takes samples in soft start and run with protection normal
+        taken = rail.state in (RAIL_SOFT_START, RAIL_RUN) and rail.prot == PROT_NORMAL
+        if not taken:
+            self.model_target(cycle, index, traced[1] if traced else None)
             return
-        if edge:
-            check.note(f"E @{cycle} rail {index}: sample in the cycle of a state change")
 
         # The first sample of a soft start loads the target
         if rail.slew is None and rail.state == RAIL_SOFT_START:
             rail.slew = (value << 16, cycle)
+            rail.slew_loaded = cycle
+            self.plan_run(index, cycle)
         target = self.model_target(cycle, index, traced[1] if traced else None)
 
         low, high = rail.droop.at(cycle)
@@ -1021,7 +1327,7 @@ class TraceModel:
         traced_at = start + (TRACE_OWN_SLOT if own else TRACE_OTHER_SLOT)
 
         sample = Sample(strobe, cycle, start, value, target, droops, counts, rail.next_banks,
-                        rail.cfg_at(cycle), traced_at, optional=edge)
+                        rail.cfg_at(cycle), traced_at)
         rail.held = sample if start > cycle else None
         rail.pending.append(sample)
         rail.next_banks = [rail.bank_at(start)]
@@ -1059,34 +1365,50 @@ class TraceModel:
         """Integer part of the slewed target in a cycle, checked against the trace."""
         rail = self.rails[index]
         if rail.slew is None:
-            return 0 if traced is None else traced
-        self.slew_advance(rail, cycle)
-        expected = rail.slew[0] >> 16
+            expected = 0
+        else:
+            self.slew_advance(rail, cycle)
+            expected = rail.slew[0] >> 16
         if traced is not None:
             self.check.ok(expected == traced, f"E @{cycle} rail {index}: slewed target {traced}, expected {expected}")
         return expected
 
+    def target_at(self, rail, cycle, fraction=False):
+        """Slewed target in a cycle that the model has not passed yet, by default its integer part."""
+        state = self.status_at(rail, cycle)[0]
+        if state not in (RAIL_SOFT_START, RAIL_RUN):
+            return 0
+        if rail.state != state:
+            return None
+        if rail.slew is None:
+            return 0
+        frac, at = rail.slew
+        if at > cycle:
+            return None
+        goal = rail.active["VTARGET"] << 16
+        rate = rail.active["SLEW"]
+        steps = cycle - at
+        if steps and (rate == 0 or abs(goal - frac) <= rate * steps):
+            frac = goal
+        elif steps:
+            frac += rate * steps if frac < goal else -rate * steps
+        return frac if fraction else frac >> 16
+
     def check_window(self, cycle, index, value):
         rail = self.rails[index]
-        if rail.state not in (RAIL_SOFT_START, RAIL_RUN):
+        if rail.state not in (RAIL_SOFT_START, RAIL_RUN) or rail.prot != PROT_NORMAL:
             return
         ov_new = rail.active["OV"] & 0xFFF
         uv_new = rail.active["UV"] & 0xFFF
-        ov_low = min(ov_new, rail.window_ov)
-        ov_high = max(ov_new, rail.window_ov)
-        if value > ov_high and rail.ov_seen is None:
-            rail.ov_seen = cycle
-            self.add_record(cycle, FAULT_OV, index, 0)
-        elif value > ov_low:
-            self.check.note(f"E @{cycle} rail {index}: {value} between OV codes {ov_low} and {ov_high}")
+        if value > rail.window_ov:
+            self.rail_fault(cycle, index, FAULT_OV)
         uv_count = max((rail.active["UV"] >> 16) & 0xFF, 1)
         if rail.state == RAIL_RUN:
-            if value < min(uv_new, rail.window_uv):
+            if value < rail.window_uv:
                 rail.uv_run += 1
-                if rail.uv_run >= uv_count and rail.uv_seen is None and rail.ov_seen is None:
-                    rail.uv_seen = cycle
-                    self.add_record(cycle, FAULT_UV, index, 0)
-            elif value >= max(uv_new, rail.window_uv):
+                if rail.uv_run >= uv_count:
+                    self.rail_fault(cycle, index, FAULT_UV)
+            else:
                 rail.uv_run = 0
         target = rail.active["VTARGET"]
         self.slew_advance(rail, cycle)
@@ -1147,6 +1469,8 @@ class TraceModel:
         rail.period_start = cycle
         rail.next_boundary = cycle + rail.active["PERIOD"]
         self.later(rail.next_boundary, self.boundary, index)
+        if rail.commit_request is not None and rail.commit_request < cycle:
+            self.later(cycle, self.boundary_commit, index, order=9)
 
         # Sum of the latest averages of the active and shedding phases
         period = rail.active["PERIOD"]
@@ -1164,6 +1488,27 @@ class TraceModel:
                 low += average_low
                 high += average_high
         self.later(cycle + RAIL_CURRENT_DELAY, self.rail_current_ready, index, cycle, low, high)
+
+    def boundary_commit(self, cycle, index):
+        """A pending commit moves at the boundary, seen from the next cycle (Commit)."""
+        rail = self.rails[index]
+        if rail.commit_request is None or rail.state == RAIL_OFF:
+            return
+        if rail.shadow["PERIOD"] != rail.active["PERIOD"] and rail.period_change is not None:
+            # A second change of P waits until every phase runs the present P (Commit,
+            # Interleaving). The model does not place phase period starts, so inside the longest
+            # first period after the last change (P + P / 4 of the old P) it takes the boundary
+            # from the commit line.
+            start, old = rail.period_change
+            if cycle < start + old + (old >> 2):
+                traced = [c for c, _ in self.segment.get(("C", index), ()) if c == cycle + 1]
+                if not traced:
+                    self.check.note(f"B @{cycle} rail {index}: change of P may still wait, no commit traced")
+                    return
+                self.commit(cycle + 1, index)
+                rail.predicted_commits[-1] = (start + 1, start + old + (old >> 2) + rail.active["PERIOD"] + 1)
+                return
+        self.commit(cycle + 1, index)
 
     def check_requests(self, cycle, index):
         """Voltage requests of the period that ends at this boundary."""
@@ -1204,10 +1549,12 @@ class TraceModel:
 
     def rail_current_ready(self, cycle, index, boundary, low, high):
         rail = self.rails[index]
-        if rail.state == RAIL_OFF:
-            return
         traced = rail.traced_current.pop(cycle, None)
-        if traced is not None:
+        if rail.state == RAIL_OFF or cycle > self.trace_end:
+            return
+        if traced is None:
+            self.check.ok(False, f"I @{cycle} rail {index}: no rail current traced for the boundary at {boundary}")
+        else:
             self.check.ok(low <= traced <= high, f"I @{cycle} rail {index}: rail current {traced}, expected "
                           f"{low}..{high} from the boundary at {boundary}")
         r_ll = rail.active["DROOP"]
@@ -1412,6 +1759,10 @@ class TraceModel:
             rail.count.changes[-1] = (earliest, latest) + rail.count.changes[-1][2:]
         else:
             self.set_count(index, earliest, latest)
+
+        # No waking or active phase left is a rail fault in the cycle of the update
+        if not rail.counted() and rail.prot == PROT_NORMAL:
+            self.rail_fault(latest - 2, index, FAULT_NO_PHASE, earliest + 1, latest - 2)
 
     # Isolation
 
@@ -1642,7 +1993,10 @@ class TraceModel:
             if rail.state == RAIL_SOFT_START and not rail.crowbar and self.rising(rail, cycle - 1):
                 check.ok(False, f"{label}: low side driven while the soft start ramps up")
             run_long = rail.run_cycle is not None and cycle - rail.run_cycle > 2 * period
-            if track.fall is not None and normal and settled and run_long and not track.cut:
+
+            # A low side that was on and off again since the fall starts a period after a skip
+            after_skip = track.low_fall is not None and track.fall is not None and track.low_fall > track.fall
+            if track.fall is not None and normal and settled and run_long and not track.cut and not after_skip:
                 gap = cycle - track.fall
                 if gap < period:
                     check.ok(gap == dead, f"{label}: low side {gap} cycles after the fall, DEAD {dead}")
@@ -1785,8 +2139,8 @@ class TraceModel:
             due, _, _, action, args = heapq.heappop(self.queue)
             self.now = due
             action(due, *args)
-        if cycle - 1 > self.timeout_floor:
-            self.check_iadc_timeouts(cycle)
+        if cycle > self.timeout_floor:
+            self.check_iadc_timeouts(cycle + 1)
         for phase, (due, enable) in list(self.member_due.items()):
             if self.phases[phase].enable == enable or self.isolated[phase]:
                 del self.member_due[phase]
@@ -1805,32 +2159,100 @@ class TraceModel:
                               f"{self.pwm[phase]} at {cycle}, due by {latest}")
                 self.isolated[phase] = True
                 del self.expect_isolation[phase]
-        for index, rail in enumerate(self.rails):
-            for seen, name in ((rail.ov_seen, "OV"), (rail.uv_seen, "UV")):
-                if seen is not None and cycle - seen > 6 and rail.state != RAIL_FAULT:
-                    self.check.ok(False, f"E @{seen} rail {index}: {name} sample, rail still in state "
-                                  f"{rail.state} at {cycle}")
-                    rail.ov_seen = None if name == "OV" else rail.ov_seen
-                    rail.uv_seen = None if name == "UV" else rail.uv_seen
         self.last_cycle = cycle
 
     def count_line(self, cycle, index, count):
         """The traced active count only aligns the model, a value outside its range is reported."""
         rail = self.rails[index]
         low, high = rail.count.at(cycle)
+
+        # A stage fault acts up to 4 cycles after its flag, so an update of the rail that the
+        # model places before the isolation may come first in the design (Power stages)
+        if any(self.phase_rail(phase) == index and earliest - 3 <= cycle <= latest + 1
+               for phase, (earliest, latest, _) in self.expect_isolation.items()):
+            high += 1
         if rail.state in (RAIL_SOFT_START, RAIL_RUN) and not low <= count <= high:
             self.check.ok(False, f"N @{cycle} rail {index}: active count {count}, model {low}..{high}")
 
     def finish(self, end):
-        """Samples still in flight at a reset or at the end of the trace are dropped."""
+        """Samples still in flight at a reset or at the end of the trace are dropped, and the
+        predicted rail states and commits of the segment are compared with their trace lines."""
         for index, rail in enumerate(self.rails):
             for sample in rail.pending:
                 if not sample.optional and end - sample.raw_cycle > LATENCY_LIMIT:
                     self.check.ok(False, f"E @{sample.entry} rail {index}: sample produced no duty")
+            for cycle in sorted(c for c in rail.trimmed if c <= end - SENSE_CYCLES):
+                self.check.ok(False, f"E @{cycle} rail {index}: trimmed sample traced with no accepted strobe")
+            for cycle in sorted(c for c in rail.traced_current if c <= end):
+                self.check.ok(False, f"I @{cycle} rail {index}: rail current traced with no boundary 4 cycles "
+                              f"earlier")
+            states = [(c, v) for c, v in self.segment.get(("S", index), ()) if c <= end]
+            predicted = [p for p in rail.predicted_states if p[0] <= end]
+            self.compare_events(f"S rail {index}", predicted, states, STATE_NAMES)
+            commits = [(c, 1) for c, _ in self.segment.get(("C", index), ()) if c <= end]
+            predicted = [p + (1,) for p in rail.predicted_commits if p[0] <= end]
+            self.compare_events(f"C rail {index}", predicted, commits, None)
+
+    def compare_events(self, label, predicted, traced, names):
+        """Predicted (earliest, latest, value) against traced (cycle, value), in order."""
+        def name(value):
+            return names[value] if names and 0 <= value < len(names) else str(value)
+
+        first, second = 0, 0
+        while first < len(predicted) or second < len(traced):
+            if second == len(traced):
+                earliest, latest, value = predicted[first]
+                self.check.ok(False, f"{label}: expected {name(value)} at {earliest}..{latest}, not traced")
+                first += 1
+            elif first == len(predicted):
+                cycle, value = traced[second]
+                self.check.ok(False, f"{label}: traced {name(value)} at {cycle}, not predicted")
+                second += 1
+            else:
+                earliest, latest, value = predicted[first]
+                cycle, seen = traced[second]
+                following = predicted[first + 1][0] if first + 1 < len(predicted) else NEVER
+                if seen == value and earliest <= cycle <= latest:
+                    self.check.ok(True, "")
+                    first += 1
+                    second += 1
+                elif seen == value and cycle < following:
+                    # The same change at another cycle counts once
+                    self.check.ok(False, f"{label}: traced {name(seen)} at {cycle}, expected at {earliest}..{latest}")
+                    first += 1
+                    second += 1
+                elif cycle < earliest or (cycle <= latest and seen != value):
+                    self.check.ok(False, f"{label}: traced {name(seen)} at {cycle}, expected "
+                                  f"{name(value)} at {earliest}..{latest}")
+                    second += 1
+                else:
+                    self.check.ok(False, f"{label}: expected {name(value)} at {earliest}..{latest}, "
+                                  f"traced {name(seen)} at {cycle}")
+                    first += 1
 
     # Replay
 
+    @staticmethod
+    def scan(lines, begin):
+        """Commit and rail state lines of one reset segment, from a line index on."""
+        segment = {}
+        for line in lines[begin:]:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "X":
+                break
+            if fields[0] in ("C", "S"):
+                try:
+                    cycle, index = int(fields[1]), int(fields[2])
+                    value = int(fields[3]) if fields[0] == "S" else 1
+                except (IndexError, ValueError):
+                    continue
+                segment.setdefault((fields[0], index), []).append((cycle, value))
+        return segment
+
     def replay(self, lines):
+        self.segment = self.scan(lines, 0)
         for number, line in enumerate(lines, 1):
             fields = line.split()
             if not fields or fields[0].startswith("#"):
@@ -1849,16 +2271,19 @@ class TraceModel:
                 self.check.ok(False, f"line {number}: cannot read '{line.strip()}'")
                 continue
             if kind == "X":
+                self.trace_end = cycle - 1
                 self.advance(cycle + 1)
                 self.finish(cycle)
                 self.reset(cycle)
+                self.segment = self.scan(lines, number)
             elif kind == "W":
                 self.apb_write(*values)
             elif kind == "R":
                 self.apb_read(*values)
             elif kind == "Q":
-                self.rails[values[1]].requests.append(cycle)
+                self.voltage_request(cycle, values[1])
             elif kind == "V":
+                self.voltage_answer(cycle, values[1])
                 self.later(cycle, self.voltage_strobe, values[1], values[2])
             elif kind == "E":
                 self.rails[values[1]].trimmed[cycle] = (values[2], values[3])
@@ -1866,10 +2291,9 @@ class TraceModel:
                 self.rails[values[1]].traced_current[cycle] = to_signed(values[2], RAIL_CUR_W)
             elif kind == "D":
                 self.duty(cycle, values[1], values[2])
-            elif kind == "C":
-                self.logged_commit(cycle, values[1])
-            elif kind == "S":
-                self.state_change(cycle, values[1], values[2])
+            elif kind in ("C", "S"):
+                # Compared with the model's own prediction at the end of the segment
+                pass
             elif kind == "N":
                 self.count_line(cycle, values[1], values[2])
             elif kind == "P":
@@ -1880,6 +2304,7 @@ class TraceModel:
                 self.check.ok(False, f"line {number}: unknown event {kind}")
         # Nothing is traced after the end, so silence and late isolations there are not judged
         end = self.last_cycle
+        self.trace_end = end
         self.timeout_floor = NEVER
         self.expect_isolation = {p: due for p, due in self.expect_isolation.items() if due[1] <= end}
         self.member_due = {p: due for p, due in self.member_due.items() if due[0] <= end}

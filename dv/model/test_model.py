@@ -98,6 +98,8 @@ def synthetic_trace(corrupt=None):
     cycle += 3
     lines.append(f"W {cycle} 0x01c 0x0 15 0")
     cycle += 3
+    lines.append(f"W {cycle} 0x144 0x0 15 0")
+    cycle += 3
     lines.append(f"W {cycle} 0x100 0x100 2 0")
     lines.append(f"C {cycle + 1} 0")
     cycle += 3
@@ -129,7 +131,8 @@ def synthetic_trace(corrupt=None):
             duty ^= 1
         entry = strobe + 4
         lines.append(f"D {entry + (13 if entry % 2 == 0 else 14)} 0 {duty}")
-    lines.append(f"S {start + 30} 0 2")
+    # With SLEW 0 the target jumps in the cycle after the first hand-over, so run follows a cycle later
+    lines.append(f"S {start + 26} 0 2")
 
     # Phase 0 pulses with the width of the latest on-time, then a stage fault
     for number in range(1, 3):
@@ -141,6 +144,8 @@ def synthetic_trace(corrupt=None):
         lines.append(f"P {rise + width} 0 0 0 1")
         lines.append(f"P {rise + width + 8} 0 0 1 1")
         lines.append(f"P {rise + 600 - 8} 0 0 0 1")
+    # No current samples, so every boundary sums zero averages
+    lines += [f"I {start + 600 * number + 4} 0 0" for number in range(1, 4)]
     fault = start + 2150
     lines.append(f"G {fault} 0 1")
     lines.append(f"P {fault + 3} 0 0 0 0")
@@ -177,7 +182,7 @@ def synthetic_start():
 
 def test_hold():
     """Held and replaced samples, with the overrun read-back."""
-    lines = ["W 10 0x100 0x1 1 0", "S 11 0 1"]
+    lines = ["W 10 0x100 0x1 1 0", "S 11 0 1", "S 102 0 2"]
     for index, coef in enumerate(COEFS):
         lines.append(f"W {2 + index} 0x{0x440 + 4 * index:03x} 0x{coef & 0xFFFFFF:x} 15 0")
     lines += ["W 8 0x10c 0x640 15 0", "W 9 0x13c 0x1 15 0", "W 9 0x100 0x100 2 0", "C 10 0"]
@@ -219,10 +224,10 @@ def test_registers():
     shadow = ["W 10 0x10c 0x640 15 0", "R 13 0x10c 0x640 0"]
     expect(failures(shadow) == 0, "shadow read-back")
     expect(failures([shadow[0], "R 13 0x10c 0x0 0"]) == 1, "active copy read back is found")
-    expect(failures(["R 10 0x104 0x0cc00600 0", "R 13 0x204 0x0 0"]) == 0, "counts after reset")
+    expect(failures(["R 10 0x104 0x0cc00600 0", "R 13 0x204 0x600 0"]) == 0, "counts after reset")
     expect(failures(["R 10 0x104 0x0cc00600 0"], 1, 4) == 2, "small build counts differ")
     expect(failures(["R 10 0x104 0x04400600 0"], 1, 4) == 0, "small build counts")
-    expect(failures(["W 10 0x014 0xf 15 0", "R 13 0x104 0x08800600 0", "R 16 0x204 0x04400000 0"]) == 0,
+    expect(failures(["W 10 0x014 0xf 15 0", "R 13 0x104 0x08800600 0", "R 16 0x204 0x04400600 0"]) == 0,
            "counts follow the map")
     expect(failures(["R 10 0x818 0x0 0"]) == 0, "trim zero with sharing off")
     expect(failures(["R 10 0x818 0x5 0"]) == 1, "trim with sharing off is found")
@@ -232,19 +237,23 @@ def test_registers():
 
 
 def pulsed_rail(codes, phase_ctrl=0x010404C0, level=0x006403E8, run=True, shed_from=None, extra=(), width=40,
-                ripple=0, dead=None):
+                ripple=0, dead=None, isolated=None):
     """Small-build rail 0 with every phase pulsing once a period at a current code per period.
 
     ITRIM is left at zero offset and unity gain, so each period average equals its code and the
     rail current of a boundary is the sum over the phases that finished a period before it.
     """
     lines = [f"W 10 0x130 0x{phase_ctrl:x} 15 0", f"W 11 0x134 0x{level:x} 15 0", "W 12 0x01c 0x0 15 0",
-             "W 16 0x100 0x101 3 0", "C 17 0", "S 17 0 1"] + list(extra)
+             "W 14 0x144 0x0 15 0", "W 16 0x100 0x101 3 0", "C 17 0", "S 17 0 1"] + list(extra)
     start = 17
     lines += requests(start, len(codes))
     lines += [f"P {start} {phase} 0 0 1" for phase in range(4)]
     if run:
-        lines.append("S 100 0 2")
+        # One sample loads the target, which jumps to VTARGET 0 and ends the soft start. Its duty
+        # is held at DMIN, which gives the pulse width of the phases.
+        dmin = -(-width * 16 * 4096 // 600)
+        lines += [f"W 15 0x118 0x{0xE0000000 | dmin:x} 15 0", "V 50 0 1600", "E 54 0 1600 1600",
+                  f"D 67 0 {dmin}", "S 56 0 2"]
     for number, code in enumerate(codes):
         for phase in range(4):
             base = start + number * 600 + phase * STEP_SMALL
@@ -259,6 +268,17 @@ def pulsed_rail(codes, phase_ctrl=0x010404C0, level=0x006403E8, run=True, shed_f
                 since_fall = (cycle - start - phase * STEP_SMALL - 280 - width) % 600
                 lifted = ripple if since_fall < 20 and phase != dead else 0
                 lines.append(f"A {cycle} {phase} {code + lifted}")
+    # Phases 0 and 1 finish a period before each boundary and phases 2 and 3 just after it, and an
+    # average of the four codes is code + ripple / 2 (ITRIM gain 1, zero 0)
+    def average(number, phase):
+        return codes[number] + (ripple + 1) // 2 if phase != dead else codes[number]
+
+    for number in range(len(codes)):
+        current = sum(average(number, phase) for phase in (0, 1) if phase != isolated)
+        if number:
+            current += sum(average(number - 1, phase) for phase in (2, 3)
+                           if shed_from is None or phase != 3 or start + number * 600 + 450 < shed_from)
+        lines.append(f"I {start + (number + 1) * 600 + 4} 0 {current}")
     lines.sort(key=lambda text: int(text.split()[1]))
     return lines
 
@@ -287,7 +307,7 @@ def test_dead_phase():
     # Phase 1 shows no ripple. Its first peak is strobed at 492 (fall at 487), so it must be off
     # from 495, with a dead-phase record.
     extra = ["W 13 0x020 0x00010005 15 0"]
-    lines = pulsed_rail([40] * 3, ripple=10, dead=1, extra=extra)
+    lines = pulsed_rail([40] * 3, ripple=10, dead=1, extra=extra, isolated=1)
     lines = [line for line in lines if not (line.startswith("P ") and line.split()[2] == "1"
                                             and int(line.split()[1]) > 490)]
     good = sorted(lines + ["P 495 1 0 0 0", "R 600 0x024 0x82010000 0"], key=lambda text: int(text.split()[1]))
@@ -300,6 +320,7 @@ def test_dead_phase():
 
 def test_trace_ends():
     lines = ["W 10 0x100 0x101 3 0", "C 11 0", "S 11 0 1", "V 100 0 1600", "E 104 0 1600 1600", "D 117 0 0",
+             "S 106 0 2",
              "V 200 0 1600", "E 204 0 1600 0"]
     expect(failures(lines + ["R 230 0x000 0x4e565200 0"]) == 0, "sample in flight at the end")
     expect(failures(lines + ["R 260 0x000 0x4e565200 0"]) == 1, "sample without duty is found")
@@ -311,7 +332,7 @@ def test_droop_timing():
     # (25 each), because the peak of phase 2 is strobed at 615 and its average is not written
     # yet, so R_LL 0.5 gives D = 25 from hand-overs 8 cycles after the boundary.
     extra = ["W 5 0x440 0x100000 15 0", "W 6 0x13c 0x1 15 0", "W 8 0x114 0x8000 15 0", "W 9 0x10c 0x640 15 0",
-             "V 50 0 1500", "E 54 0 1500 1500", "D 67 0 0"]
+             "V 50 0 1500", "E 54 0 1500 1500", "D 67 0 0", "S 56 0 2"]
     lines = pulsed_rail([25] * 2, run=False, extra=extra, width=16)
     samples = ["V 620 0 1500", "E 624 0 1500 1600", "V 621 0 1500", "E 625 0 1500 1600"]
     good = lines + samples + ["D 637 0 1200", "D 653 0 900"]
@@ -319,6 +340,56 @@ def test_droop_timing():
            "droop from 4 cycles after the rail current")
     early = lines + samples + ["D 637 0 900", "D 653 0 900"]
     expect(failures(sorted(early, key=lambda text: int(text.split()[1])), 1, 4) == 1, "early droop is found")
+
+
+def test_sequencing():
+    """Rail states and commits come from the model, and the S and C lines are only compared."""
+    start = ["W 7 0x144 0x0 15 0", "W 10 0x10c 0x640 15 0", "W 13 0x120 0x06400640 15 0", "W 16 0x148 0x1 15 0",
+             "W 19 0x100 0x101 3 0", "C 20 0", "S 20 0 1"] + requests(20, 3)
+
+    def count(lines):
+        return failures(sorted(lines, key=lambda text: int(text.split()[1])), 1, 4)
+
+    # The first sample loads T and SLEW 0 jumps to 1600, so run follows at h + 2
+    run = ["V 100 0 1590", "E 104 0 1590 1590", "D 117 0 0", "S 106 0 2", "I 624 0 0", "I 1224 0 0"]
+    expect(count(start + run) == 0, "soft start ends in the cycle after T reaches the target")
+    expect(count(start + run[:3] + ["S 107 0 2"] + run[4:]) == 1, "a late run line is found")
+    expect(count(start + run[:3] + run[4:]) == 1, "a missing run line is found")
+
+    # An OV sample handed over at 204 gives FAULT and the crowbar from 205 or 206. The release
+    # sample at 354 ends the crowbar, and the hiccup of 1024 cycles restarts the rail at 1379 or 1380.
+    ov = ["V 200 0 1700", "E 204 0 1700 1600", "S 205 0 3", "R 300 0x104 0x04400013 0", "V 350 0 1590",
+          "E 354 0 1590 0", "R 400 0x104 0x04400023 0", "S 1379 0 1"]
+    expect(count(start + run + ov) == 0, "OV, crowbar, release and hiccup restart")
+    expect(count(start + run + ov[:2] + ["S 207 0 3"] + ov[3:]) == 1, "a late fault line is found")
+    expect(count(start + run + ov[:-1]) == 1, "a missing hiccup restart is found")
+    expect(count(start + run + ov + ["D 217 0 0"]) == 1, "a duty of the abandoned OV sample is found")
+    expect(count(start + run + ov + ["R 500 0x160 0x4 0", "R 1500 0x160 0x104 0"]) == 0,
+           "FAULT_STATUS shows OV and one restart")
+    expect(count(start + run + ov + ["R 500 0x160 0x5 0"]) == 1, "a wrong fault code is found")
+    held = [line.replace("0x04400023", "0x04400013") for line in ov]
+    expect(count(start + run + held) == 1, "a crowbar reported after its release is found")
+
+    # A commit of a running rail moves at the boundary at 620 and is seen from 621. A shadow write
+    # whose first access cycle is the boundary is still refused.
+    commit = ["W 300 0x10c 0x600 15 0", "W 303 0x100 0x101 2 0", "R 306 0x100 0x101 0", "W 621 0x10c 0x5f0 15 1",
+              "C 621 0", "R 700 0x100 0x1 0"]
+    expect(count(start + run + commit) == 0, "commit at the boundary")
+    moved = [line.replace("C 621 0", "C 622 0") for line in commit]
+    expect(count(start + run + moved) == 1, "a commit line a cycle late is found")
+
+    # The request at 321 gets no answer within VADC_TIMEOUT 16, so the timeout is raised at 338
+    timeout = ["W 7 0x144 0x10 15 0", "W 10 0x10c 0x640 15 0", "W 19 0x100 0x101 3 0", "C 20 0", "S 20 0 1",
+               "V 30 0 1600", "E 34 0 1600 1600", "D 47 0 0", "S 36 0 2", "V 180 0 1600", "E 184 0 1600 1600",
+               "D 197 0 0"] + requests(20, 1)
+    expect(count(timeout + ["S 340 0 3", "R 400 0x024 0x86000000 0"]) == 0, "voltage ADC timeout and its record")
+    expect(count(timeout + ["S 330 0 3"]) == 1, "an early timeout fault is found")
+    expect(count(timeout + ["V 330 0 1600", "E 334 0 1600 1600", "D 347 0 0"]) == 0, "a late answer in time")
+
+    # Clearing EN turns the rail off in the cycle after the write
+    off = ["W 500 0x100 0x0 1 0", "S 501 0 0", "R 700 0x104 0x04400000 0"]
+    expect(count(start + run[:4] + off) == 0, "off in the cycle after the write")
+    expect(count(start + run[:4] + off[:1]) == 1, "a missing off line is found")
 
 
 def test_normalization():
@@ -340,6 +411,7 @@ def main():
     test_droop_timing()
     test_normalization()
     test_dead_phase()
+    test_sequencing()
     print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed")
     return 1 if RESULTS["failed"] else 0
 
