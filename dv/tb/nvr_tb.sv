@@ -43,10 +43,15 @@ module nvr_tb
   logic [NUM_RAILS-1:0] duty_valid;
   logic [NUM_RAILS-1:0][15:0] duty;
 
-  nvr_top #(
+  // A synthesized netlist has its size fixed and no parameters
+  nvr_top
+`ifndef NVR_GLS
+  #(
     .NUM_RAILS (NUM_RAILS),
     .NUM_PHASES(NUM_PHASES)
-  ) dut (
+  )
+`endif
+  dut (
     .i_clk        (clk),
     .i_rst_n      (rst_n),
     .i_psel       (psel),
@@ -194,9 +199,19 @@ module nvr_tb
     return active[rail][RREG_CTRL/4][CTRL_EN_BIT];
   endfunction
 
-  // Smallest period and dead time that may be in force
+  // Settings that may be in force, the more permissive of the active and the requested copy
   int mon_period_min[NUM_RAILS];
+  int mon_period_max[NUM_RAILS];
   int mon_dead[NUM_RAILS];
+  int mon_min_on[NUM_RAILS];
+  int mon_min_off[NUM_RAILS];
+  int mon_skip[NUM_RAILS];
+  int mon_trim_bound[NUM_RAILS];
+  int mon_wake[NUM_RAILS];
+
+  function automatic int share_bound(input int word);
+    return ((word >> 28) & 1) != 0 ? (word >> 16) & 32'hFFF : 0;
+  endfunction
 
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -204,9 +219,24 @@ module nvr_tb
       int dead;
       period = active[r][RREG_PERIOD/4] & 32'h7FF;
       dead = (active[r][RREG_PWM_TIMING/4] >> 16) & 32'h3F;
+      mon_period_max[r] = period;
+      mon_min_on[r] = active[r][RREG_PWM_TIMING/4] & 32'hFF;
+      mon_min_off[r] = (active[r][RREG_PWM_TIMING/4] >> 8) & 32'hFF;
+      mon_skip[r] = (active[r][RREG_PWM_TIMING/4] >> 24) & 32'hFF;
+      mon_trim_bound[r] = share_bound(active[r][RREG_SHARE/4]);
+      mon_wake[r] = ((active[r][RREG_PHASE_CTRL/4] >> 16) & 32'hFF) * 16;
       if (commit_open[r]) begin
+        int timing;
+        timing = requested[r][RREG_PWM_TIMING/4];
         if ((requested[r][RREG_PERIOD/4] & 32'h7FF) < period) period = requested[r][RREG_PERIOD/4] & 32'h7FF;
-        if (((requested[r][RREG_PWM_TIMING/4] >> 16) & 32'h3F) < dead) dead = (requested[r][RREG_PWM_TIMING/4] >> 16) & 32'h3F;
+        if (((timing >> 16) & 32'h3F) < dead) dead = (timing >> 16) & 32'h3F;
+        if ((requested[r][RREG_PERIOD/4] & 32'h7FF) > mon_period_max[r]) mon_period_max[r] = requested[r][RREG_PERIOD/4] & 32'h7FF;
+        if ((timing & 32'hFF) < mon_min_on[r]) mon_min_on[r] = timing & 32'hFF;
+        if (((timing >> 8) & 32'hFF) > mon_min_off[r]) mon_min_off[r] = (timing >> 8) & 32'hFF;
+        if (((timing >> 24) & 32'hFF) > mon_skip[r]) mon_skip[r] = (timing >> 24) & 32'hFF;
+        if (share_bound(requested[r][RREG_SHARE/4]) > mon_trim_bound[r]) mon_trim_bound[r] = share_bound(requested[r][RREG_SHARE/4]);
+        if (((requested[r][RREG_PHASE_CTRL/4] >> 16) & 32'hFF) * 16 > mon_wake[r])
+          mon_wake[r] = ((requested[r][RREG_PHASE_CTRL/4] >> 16) & 32'hFF) * 16;
       end
       mon_period_min[r] = period;
       mon_dead[r] = dead;
@@ -250,6 +280,7 @@ module nvr_tb
   // Port monitors
   int mon_min_gap[NUM_PHASES];
   int mon_max_gap[NUM_PHASES];
+  logic [NUM_PHASES-1:0] mon_add_shed = '0;
   int pwm_errors[NUM_PHASES];
   int pulse_count[NUM_PHASES];
   int latency_errors[NUM_RAILS];
@@ -276,8 +307,17 @@ module nvr_tb
       .i_stage_en    (stage_en[p]),
       .i_dead_time   (mon_dead[rail]),
       .i_period_min  (mon_period_min[rail]),
+      .i_period_max  (mon_period_max[rail]),
       .i_min_rise_gap(mon_min_gap[p]),
       .i_max_rise_gap(mon_max_gap[p]),
+      .i_add_shed    (mon_add_shed[p]),
+      .i_duty_valid  (duty_valid[rail]),
+      .i_duty        (duty[rail]),
+      .i_min_on      (mon_min_on[rail]),
+      .i_min_off     (mon_min_off[rail]),
+      .i_skip        (mon_skip[rail]),
+      .i_trim_bound  (mon_trim_bound[rail]),
+      .i_wake        (mon_wake[rail]),
       .o_errors      (pwm_errors[p]),
       .o_pulses      (pulse_count[p])
     );
@@ -300,7 +340,13 @@ module nvr_tb
     );
   end
 
-  // Trace for the reference model. The internal nets below go to the trace writer only.
+  // Trace for the reference model. The internal nets below go to the trace writer only. A netlist
+  // has none of them, so the gate-level build ties them off and writes no trace for the model.
+`ifdef NVR_GLS
+`define NVR_TB_TAP(NET) '0
+`else
+`define NVR_TB_TAP(NET) dut.NET
+`endif
   nvr_tb_trace #(
     .NUM_RAILS (NUM_RAILS),
     .NUM_PHASES(NUM_PHASES)
@@ -319,16 +365,16 @@ module nvr_tb
     .i_vadc_start        (vadc_start),
     .i_vadc_valid        (vadc_valid),
     .i_vadc_data         (vadc_data),
-    .i_vsample_valid     (dut.vsample_valid),
-    .i_vsample           (dut.vsample),
-    .i_target            (dut.target),
-    .i_rail_current_valid(dut.rail_current_valid),
-    .i_rail_current      (dut.rail_current),
+    .i_vsample_valid     (`NVR_TB_TAP(vsample_valid)),
+    .i_vsample           (`NVR_TB_TAP(vsample)),
+    .i_target            (`NVR_TB_TAP(target)),
+    .i_rail_current_valid(`NVR_TB_TAP(rail_current_valid)),
+    .i_rail_current      (`NVR_TB_TAP(rail_current)),
     .i_duty_valid        (duty_valid),
     .i_duty              (duty),
-    .i_commit            (dut.commit),
-    .i_rail_state        (dut.rail_state),
-    .i_active_count      (dut.active_count),
+    .i_commit            (`NVR_TB_TAP(commit)),
+    .i_rail_state        (`NVR_TB_TAP(rail_state)),
+    .i_active_count      (`NVR_TB_TAP(active_count)),
     .i_iadc_valid        (iadc_valid),
     .i_iadc_data         (iadc_data),
     .i_pwm_high          (pwm_high),
@@ -336,6 +382,7 @@ module nvr_tb
     .i_stage_en          (stage_en),
     .i_stage_fault       (stage_fault)
   );
+`undef NVR_TB_TAP
 
   // Outputs while reset is asserted
   int errors = 0;
@@ -391,7 +438,9 @@ module nvr_tb
   `include "nvr_tests_review.svh"
   `include "nvr_tests_regulation.svh"
   `include "nvr_tests.svh"
+`ifndef NVR_GLS
   `include "nvr_tests_cover.svh"
+`endif
 
   initial begin
     string name;

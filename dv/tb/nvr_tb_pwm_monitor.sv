@@ -1,19 +1,32 @@
-// Port checks on one phase that hold in every mode: encoding, enable, dead time, pulses per period
+// Port checks on one phase: encoding, enable, dead time, pulses per period
 module nvr_tb_pwm_monitor #(
   parameter int PHASE = 0
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_high,
-  input  logic i_low,
-  input  logic i_stage_en,
-  input  int   i_dead_time,
-  input  int   i_period_min,
-  input  int   i_min_rise_gap,
-  input  int   i_max_rise_gap,
-  output int   o_errors,
-  output int   o_pulses
+  input  logic        i_clk,
+  input  logic        i_rst_n,
+  input  logic        i_high,
+  input  logic        i_low,
+  input  logic        i_stage_en,
+  input  int          i_dead_time,
+  input  int          i_period_min,
+  input  int          i_period_max,
+  input  int          i_min_rise_gap,
+  input  int          i_max_rise_gap,
+  input  logic        i_add_shed,
+  input  logic        i_duty_valid,
+  input  logic [15:0] i_duty,
+  input  int          i_min_on,
+  input  int          i_min_off,
+  input  int          i_skip,
+  input  int          i_trim_bound,
+  input  int          i_wake,
+  output int          o_errors,
+  output int          o_pulses
 );
+
+  // Counts of slack on every bound of the add and shed rule. It covers the two-count shortening
+  // next to a re-interleaving period and the few cycles a duty takes to reach the modulator.
+  localparam int SLACK = 4;
 
   int errors = 0;
   int pulses = 0;
@@ -28,6 +41,16 @@ module nvr_tb_pwm_monitor #(
   // Shortest period that may hold since the rise before the last one
   int period_floor = 0;
   int period_floor_last = 0;
+
+  // Add and shed rule: earliest and latest start of the next period, and the duties in force
+  logic anchored = 1'b0;
+  logic add_shed_q = 1'b0;
+  longint next_earliest = 0;
+  longint next_latest = 0;
+  logic [15:0] duty_now = '0;
+  logic [15:0] duty_before = '0;
+  longint duty_changed = -1;
+  logic [15:0] duty_lowest = '0;
 
   assign o_errors = errors;
   assign o_pulses = pulses;
@@ -44,6 +67,44 @@ module nvr_tb_pwm_monitor #(
     return (period - (period >> 2)) / 2 - 1;
   endfunction
 
+  // Whole counts of the on-time of a duty, before share trim, dither and limits
+  function automatic int counts_of(input logic [15:0] duty, input int period);
+    return int'((longint'(duty) * longint'(period)) >>> 16);
+  endfunction
+
+  function automatic int shortest_period();
+    return i_period_min - (i_period_min >> 2);
+  endfunction
+
+  function automatic int longest_period();
+    return i_period_max + (i_period_max >> 2);
+  endfunction
+
+  // Narrowest pulse a period can have with the duties seen, or below SKIP when it may be skipped
+  function automatic int narrowest(input logic [15:0] duty);
+    return counts_of(duty, i_period_min) - (i_trim_bound >> 4) - 1;
+  endfunction
+
+  // Latest rise inside a period: the longest half period less half of the narrowest pulse
+  function automatic int latest_rise(input logic [15:0] duty);
+    int width;
+    width = narrowest(duty);
+    if (width < i_min_on) width = i_min_on;
+    return (longest_period() >> 1) - width / 2 + SLACK;
+  endfunction
+
+  // Earliest rise inside a period: the shortest half period less half of the widest pulse, and
+  // never before the low side has had DEAD cycles to turn off
+  function automatic int earliest_rise(input logic [15:0] duty);
+    int width;
+    int rise;
+    width = counts_of(duty, i_period_max) + (i_trim_bound >> 4) + 2;
+    if (width < i_min_on) width = i_min_on;
+    rise = (shortest_period() >> 1) - (width + 1) / 2;
+    if (rise < i_dead_time + 1) rise = i_dead_time + 1;
+    return rise - SLACK;
+  endfunction
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       cycle = 0;
@@ -54,6 +115,12 @@ module nvr_tb_pwm_monitor #(
       low_fall = -1;
       period_floor = 0;
       period_floor_last = 0;
+      anchored = 1'b0;
+      add_shed_q = 1'b0;
+      duty_now = '0;
+      duty_before = '0;
+      duty_changed = -1;
+      duty_lowest = '0;
     end else begin
 
       // Encoding and enable
@@ -62,11 +129,31 @@ module nvr_tb_pwm_monitor #(
 
       if (period_floor == 0 || i_period_min < period_floor) period_floor = i_period_min;
 
+      // Duty of the rail as handed to the modulators
+      if (i_duty_valid) begin
+        duty_before = duty_now;
+        duty_now = i_duty;
+        duty_changed = cycle;
+        if (i_duty < duty_lowest) duty_lowest = i_duty;
+      end
+
       // Tracking restarts whenever the stage is disabled
       if (!i_stage_en) begin
         high_rise = -1;
         high_fall = -1;
       end
+
+      // Add and shed rule starts on an enable rise, or when it is switched on. A waking phase
+      // waits WAKE * 16 cycles and then up to a period for its slot.
+      if (!i_add_shed || !i_stage_en) begin
+        anchored = 1'b0;
+      end else if (!anchored) begin
+        anchored = 1'b1;
+        next_earliest = add_shed_q ? cycle : cycle - 2 * longest_period();
+        next_latest = cycle + i_wake + i_period_max + SLACK;
+        duty_lowest = duty_now;
+      end
+      add_shed_q = i_add_shed;
 
       // Rising edge of high
       if (i_high && !high_q) begin
@@ -81,9 +168,45 @@ module nvr_tb_pwm_monitor #(
           fail($sformatf("rising edges %0d apart, below %0d", int'(cycle - high_rise), i_min_rise_gap));
         if (high_rise >= 0 && i_max_rise_gap > 0 && int'(cycle - high_rise) > i_max_rise_gap)
           fail($sformatf("rising edges %0d apart, above %0d", int'(cycle - high_rise), i_max_rise_gap));
+
+        // This period started between start_earliest and start_latest. If it cannot have started
+        // after the earliest start of the period that follows the last pulse, both pulses lie in
+        // one period.
+        if (anchored) begin
+          logic [15:0] widest;
+          longint start_earliest;
+          longint start_latest;
+          widest = (duty_changed >= 0 && cycle - duty_changed <= SLACK && duty_before > duty_now) ? duty_before : duty_now;
+          start_latest = cycle - earliest_rise(widest);
+          start_earliest = cycle - latest_rise(duty_lowest);
+
+          // A rise held back by MIN_OFF can lie late in its period
+          if (high_fall >= 0 && cycle - high_fall <= longint'(i_min_off + SLACK) && start_earliest > next_earliest)
+            start_earliest = next_earliest;
+          if (start_latest < next_earliest - SLACK)
+            fail($sformatf("double pulse: rise %0d cycles after the last one, inside the period that had it",
+                           high_rise >= 0 ? int'(cycle - high_rise) : -1));
+          next_earliest = start_earliest + shortest_period();
+          next_latest = start_latest + longest_period();
+          duty_lowest = duty_now;
+        end
         high_rise = cycle;
         period_floor_last = period_floor;
         period_floor = i_period_min;
+      end
+
+      // Missing pulse: the next period has started and passed its latest rise. Only a period
+      // whose width may be below SKIP can end without a pulse, and then the one after it is due.
+      if (anchored && !(i_high && !high_q) && cycle > next_latest + latest_rise(duty_lowest)) begin
+        if (narrowest(duty_lowest) < i_skip) begin
+          next_earliest += shortest_period();
+          next_latest += longest_period();
+          duty_lowest = duty_now;
+        end else begin
+          fail($sformatf("missing pulse: no rise in the period that started by cycle %0d, narrowest pulse %0d, SKIP %0d",
+                         next_latest, narrowest(duty_lowest), i_skip));
+          anchored = 1'b0;
+        end
       end
 
       // Falling edge of high

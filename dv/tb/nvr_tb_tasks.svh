@@ -86,37 +86,38 @@ task automatic load_coefficients(input string path = "");
   check(found >= NUM_COEFS, $sformatf("only %0d values in %s", found, path));
 endtask
 
-// Set for the build and the switching frequency nearest to 600 MHz / P (400 kHz, 1 MHz or 2 MHz)
-function automatic string coefficient_file(input int period);
-  string build;
+// Set for the rail's sample count S and the switching frequency nearest to 600 MHz / P (400 kHz,
+// 1 MHz or 2 MHz). S is the rail's assigned count in the map the testbench wrote.
+function automatic string coefficient_file(input int rail, input int period);
   string rate;
-  build = NUM_RAILS > 1 ? "large" : "small";
   if (period >= 857) rate = "400k";
   else if (period > 400) rate = "1m";
   else rate = "2m";
-  return $sformatf("coef_%s_%s.txt", build, rate);
+  return $sformatf("coef_s%0d_%s.txt", assigned_count(rail), rate);
 endfunction
 
-string coef_loaded = "";
+// Each rail keeps its own set, because the two rails of the large build can differ in S.
+// coef_set holds the set loaded last.
+int rail_coef_set[NUM_RAILS][NUM_COEFS];
 
-task automatic select_coefficients(input int period);
+task automatic select_coefficients(input int rail, input int period);
   string folder;
+  string name;
   string path;
   int fd;
+  name = coefficient_file(rail, period);
   if (!$value$plusargs("CASES=%s", folder)) folder = "";
-  path = {folder, "/", coefficient_file(period)};
-  if (path == coef_loaded) return;
+  path = {folder, "/", name};
   fd = (folder == "") ? 0 : $fopen(path, "r");
   if (fd == 0) begin
-    $display("note: %s not found, the default coefficients are used", coefficient_file(period));
-    if (coef_loaded != "") load_coefficients();
-    coef_loaded = "";
-    return;
+    $display("note: %s not found, rail %0d uses the default coefficients", name, rail);
+    load_coefficients();
+  end else begin
+    $fclose(fd);
+    load_coefficients(path);
+    $display("rail %0d coefficients from %s", rail, name);
   end
-  $fclose(fd);
-  load_coefficients(path);
-  coef_loaded = path;
-  $display("coefficients from %s", coefficient_file(period));
+  rail_coef_set[rail] = coef_set;
 endtask
 
 // APB4 master, one transfer at a time. An idle cycle follows each transfer unless
@@ -383,14 +384,15 @@ endtask
 // Coefficients into a bank, the numerator scaled so the integrator stays intact
 task automatic write_bank(input int rail, input int bank, input int scale_num = 1, input int scale_den = 1);
   for (int k = 0; k < NUM_COEFS; k++)
-    wr(coef_reg(rail, bank, k), 32'(k <= COEF_B3 ? coef_set[k] * scale_num / scale_den : coef_set[k]));
+    wr(coef_reg(rail, bank, k),
+       32'(k <= COEF_B3 ? rail_coef_set[rail][k] * scale_num / scale_den : rail_coef_set[rail][k]));
 endtask
 
 // Soft start over about 60,000 cycles, because the default coefficients track a faster ramp with
 // a lag that would leave the output below UV when the rail enters run
 task automatic setup_rail(input int rail, input int period = 600, input int target = 1600, input int slew = 1748,
                           input int ov = 1800, input int uv = 1300);
-  select_coefficients(period);
+  select_coefficients(rail, period);
   wr(rail_reg(rail, RREG_PERIOD), period);
   wr(rail_reg(rail, RREG_VTARGET), target);
   wr(rail_reg(rail, RREG_SLEW), slew);
@@ -531,20 +533,27 @@ task automatic settle(input int length = -1);
   end
 endtask
 
-// Add and shed monitor: rising edges of every phase in the mask between 3P/4 and 3P/2 apart,
-// so a double or a missing pulse at an add, a shed or the re-interleaving after it shows up
+// Add and shed monitor: no second pulse in a period and no period without one, except one that
+// the duty on the port may have skipped. The period and the limits come from the register
+// mirror, so the period argument only has to agree with it.
 function automatic void add_shed_monitor(input logic [NUM_PHASES-1:0] mask, input int period);
   for (int p = 0; p < NUM_PHASES; p++) begin
     if (mask[p]) begin
-      mon_min_gap[p] = (3 * period) / 4;
-      mon_max_gap[p] = (3 * period) / 2;
+      int rail;
+      rail = NUM_RAILS > 1 ? int'(map_rail[p]) : 0;
+      check(period == (active[rail][RREG_PERIOD/4] & 32'h7FF),
+            $sformatf("add and shed monitor on phase %0d at P %0d, rail %0d runs %0d", p, period, rail,
+                      active[rail][RREG_PERIOD/4] & 32'h7FF));
+      mon_add_shed[p] = 1'b1;
     end
   end
 endfunction
 
+// Also ends the rise-gap limits that a test sets on its own
 function automatic void add_shed_monitor_off(input logic [NUM_PHASES-1:0] mask);
   for (int p = 0; p < NUM_PHASES; p++) begin
     if (mask[p]) begin
+      mon_add_shed[p] = 1'b0;
       mon_min_gap[p] = 0;
       mon_max_gap[p] = 0;
     end

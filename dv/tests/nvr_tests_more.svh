@@ -458,16 +458,56 @@ task automatic wait_discharged();
   check(u_plant.vout[0] <= 0.002, $sformatf("output still at %0.3f V", u_plant.vout[0]));
 endtask
 
-// A silent voltage ADC must fault the rail within the timeout of the first unanswered request
+// Voltage requests of rail 0 not yet answered at the ports, oldest first, and the oldest one at
+// the last rise of o_irq. A restart begins with nothing outstanding, so the requests from before
+// it are dropped, except those of the last 4 cycles before the enables rise, which can only
+// make a timeout look later.
+longint vadc_waiting[$];
+longint vadc_clock = 0;
+longint irq_request = -1;
+longint irq_rise = -1;
+logic irq_q = 1'b0;
+always @(posedge clk) begin
+  if (!rst_n) begin
+    vadc_waiting.delete();
+    vadc_clock = 0;
+    irq_request = -1;
+    irq_rise = -1;
+    irq_q = 1'b0;
+  end else begin
+    if (vadc_valid[0] && vadc_waiting.size() > 0) void'(vadc_waiting.pop_front());
+    if (vadc_start[0]) vadc_waiting.push_back(vadc_clock);
+    if (rail0_started && rail0_idle >= 64 && (stage_en & rail_phases(0)) != '0)
+      while (vadc_waiting.size() > 0 && vadc_waiting[0] < vadc_clock - 4) void'(vadc_waiting.pop_front());
+    if (irq && !irq_q) begin
+      irq_rise = vadc_clock;
+      irq_request = vadc_waiting.size() > 0 ? vadc_waiting[0] : -1;
+    end
+    irq_q = irq;
+    vadc_clock++;
+  end
+end
+
+// A silent voltage ADC faults the rail VADC_TIMEOUT + 1 cycles after its oldest unanswered
+// request, and o_irq follows through IRQ_STATUS
 task automatic expect_vadc_timeout(input string where);
   int waited;
   int requests;
+  int timeout;
+  int delay;
   requests = vadc_requests;
+  timeout = active[0][RREG_VADC_TIMEOUT/4] & 32'hFFF;
   wait_fault(600, waited);
   check(irq, $sformatf("%s: no voltage ADC timeout within 600 cycles, %0d requests unanswered", where,
                        vadc_requests - requests));
-  check(waited >= 200 && waited <= 200 + 100 + 40, $sformatf("%s: voltage ADC timeout after %0d cycles of silence", where,
-                                                             waited));
+  if (!irq) return;
+  @(posedge clk);
+  check(irq_request >= 0, $sformatf("%s: o_irq rose with no voltage request outstanding", where));
+  delay = int'(irq_rise - irq_request);
+  check(delay >= timeout + 1 && delay <= timeout + 40,
+        $sformatf("%s: o_irq rose %0d cycles after the oldest unanswered request, VADC_TIMEOUT %0d", where, delay,
+                  timeout));
+  $display("%s: o_irq rose %0d cycles after the oldest unanswered request", where, delay);
 endtask
 
 task automatic fault_rail_setup(input logic latch, input int retry);

@@ -72,6 +72,7 @@ task automatic test_slew_down_light_load_no_ov();
   enable_rail(0);
   wait_state(0, RAIL_RUN);
   settle();
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "before the downward slews");
   wr(rail_reg(0, RREG_UV), (4 << 16) | 1700);
   commit(0);
   cycles(3000);
