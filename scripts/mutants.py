@@ -3,11 +3,14 @@
 
 import argparse
 import concurrent.futures
+import dataclasses
 import hashlib
+import importlib.util
 import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -19,6 +22,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 
 HEADER = """# Deliberate test bugs. Every row is a one-line fault that is applied to a copy of the RTL
 # and run against the named test, which must fail. The product RTL never contains them.
+# Top-level rows share one copy and one build per size, each fault switched on by its row
+# number at run time (+NVR_MUTANT=17 for M17).
 # Lines were drawn with shuf (scripts/mutants.py draw) and the fault picked from the fixed
 # operator list of that script. Rows are only added. A row leaves only when it does not build
 # or its line is gone. Columns are tab separated; ci=yes rows run in CI. Draws skip reset
@@ -81,7 +86,7 @@ BUILD_PARAMS = {
     "small": "-GNUM_RAILS=1 -GNUM_PHASES=4",
 }
 
-TOP_TEST = "{python} dv/run_top.py {build} --build {size} -j 2 --cxx-opt=-O0 {name}"
+TOP_TEST = "{python} dv/run_top.py {build} --build {size} -j 2 --cxx-opt={cxx_opt} {name}"
 UNIT_TEST = "bash dv/unit/run_units.sh {build} {name}"
 UNIT_RESULT = re.compile(r"^([0-9]+) passed, ([0-9]+) failed", re.MULTILINE)
 
@@ -410,33 +415,220 @@ def equiv_harness(tree, source, module, build, work):
 
 
 def run_command(command, cwd, timeout):
+    """Exit code (None after a time-out), output and wall time. A time-out ends the whole process
+    group, because the compiler and simulator run as children of a shell."""
     start = time.monotonic()
+    process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
     try:
-        result = subprocess.run(command, shell=True, cwd=cwd, capture_output=True, text=True, timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return None, "", time.monotonic() - start
-    return result.returncode, result.stdout + result.stderr, time.monotonic() - start
+    return process.returncode, output, time.monotonic() - start
 
 
-def run_baseline(job, out, timeout):
-    """The product tree against the same tests, so a kill never comes from a test that fails anyway."""
-    kind, size, names = job
-    source = out / "source"
-    build = out / "baseline" / f"{kind}-{size}"
-    if kind == "unit":
-        command = UNIT_TEST.format(build=build, name=names[0])
-    else:
-        command = TOP_TEST.format(python=sys.executable, build=build, size=size, name=" ".join(names))
-    code, output, elapsed = run_command(command, source, timeout)
-    (out / "baseline" / f"{kind}-{size}.log").write_text(output)
-    if kind == "unit":
-        result = UNIT_RESULT.findall(output)
-        good = code == 0 and bool(result) and result[-1][1] == "0"
-        return {(kind, size, names[0]): good}, elapsed
-    return {(kind, size, name): code is not None and f"PASS {name}.{size}" in output for name in names}, elapsed
+# Gated copy
+
+# Operators whose old and new text have the same width and signedness, so a ternary between the two
+# yields exactly the operand it selects. Dropping a logical not changes the width and sign, so that
+# operator is gated only in an if condition.
+SAME_TYPE = {"eq-to-ne", "ne-to-eq", "and-to-or", "or-to-and", "ge-to-gt", "gt-to-ge", "lt-to-le", "add-to-sub",
+             "sub-to-add", "one-to-zero", "zero-to-one", "drop-invert", "bitand-to-or", "bitor-to-and",
+             "ashr-to-shr"}
+KEYWORD = re.compile(r"^(if|else|for|case|casez|unique|priority|assign|return|begin|end|assert|assume|cover)\b")
+TARGET = r"\w+(?:\[[^\]]*\]|\.\w+)*"
+STATEMENT = re.compile(rf"^({TARGET})\s*(<=|=)\s*([^;]+);$")
+CONDITION = re.compile(r"^((?:end else )?if) \((.*)\) begin$")
+ASSIGN = re.compile(rf"^assign\s+({TARGET})\s*=\s*([^;]+);$")
+SELECTOR = "  int nvr_mutant;\n"
+SELECTOR_READ = '  initial if (!$value$plusargs("NVR_MUTANT=%d", nvr_mutant)) nvr_mutant = 0;\n'
 
 
-def run_one(row, out, timeout):
+def balanced(text):
+    depth = 0
+    for character in text:
+        depth += {"(": 1, ")": -1}.get(character, 0)
+        if depth < 0:
+            return False
+    return depth == 0
+
+
+def groups(text):
+    """Parenthesized groups of a line as (start, end) with end on the closing parenthesis."""
+    stack, found = [], []
+    for index, character in enumerate(text):
+        if character == "(":
+            stack.append(index)
+        elif character == ")" and stack:
+            found.append((stack.pop(), index))
+    return found
+
+
+def top_level_comma(text):
+    depth = 0
+    for character in text:
+        depth += {"(": 1, ")": -1, "{": 1, "}": -1, "[": 1, "]": -1}.get(character, 0)
+        if character == "," and depth == 0:
+            return True
+    return False
+
+
+def gate(row, number):
+    """The row's line with its fault behind the selector, or None with the reason it cannot be."""
+    old, new = row["old"], row["new"]
+    check = f"(nvr_mutant == {number})"
+
+    # Whole statement
+    if not KEYWORD.match(old):
+        old_statement, new_statement = STATEMENT.match(old), STATEMENT.match(new)
+        if old_statement and new_statement and old_statement.group(1) == new_statement.group(1):
+            return f"if {check} {new} else {old}", None
+
+    # Condition of an if
+    old_condition, new_condition = CONDITION.match(old), CONDITION.match(new)
+    if old_condition and new_condition and old_condition.group(1) == new_condition.group(1):
+        if balanced(old_condition.group(2)) and balanced(new_condition.group(2)):
+            return (f"{old_condition.group(1)} ({check} ? ({new_condition.group(2)}) : "
+                    f"({old_condition.group(2)})) begin"), None
+
+    if row["operator"] not in SAME_TYPE:
+        return None, f"operator {row['operator']} outside an if condition"
+
+    # Smallest parenthesized group around the change that is an operand, not a call or a cast
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    shift = len(new) - len(old)
+    for start, end in sorted(groups(old), key=lambda span: span[1] - span[0]):
+        if start >= prefix or end < len(old) - suffix:
+            continue
+        if start > 0 and re.match(r"[\w'$#]", old[start - 1]):
+            continue
+        old_group, new_group = old[start:end + 1], new[start:end + 1 + shift]
+        if top_level_comma(old_group[1:-1]) or not balanced(new_group) or not new_group.startswith("("):
+            continue
+        return f"{old[:start]}({check} ? {new_group} : {old_group}){old[end + 1:]}", None
+
+    # Whole right-hand side of a continuous assignment
+    old_assign, new_assign = ASSIGN.match(old), ASSIGN.match(new)
+    if old_assign and new_assign and old_assign.group(1) == new_assign.group(1):
+        return f"assign {old_assign.group(1)} = {check} ? ({new_assign.group(2)}) : ({old_assign.group(2)});", None
+    return None, "no statement, if condition or parenthesized group to switch"
+
+
+def add_selector(path):
+    """Declare and read the selector right after the module's port list."""
+    lines = path.read_text().splitlines(keepends=True)
+    for index, text in enumerate(lines):
+        if text.rstrip() == ");":
+            lines[index + 1:index + 1] = [SELECTOR, SELECTOR_READ]
+            path.write_text("".join(lines))
+            return True
+    return False
+
+
+def gated_tree(rows, tree):
+    """Every gateable top-level row in one copy. Returns the rows gated, with their lines, and the
+    rows that need a copy of their own, with the reason."""
+    gated, alone, files = {}, {}, set()
+    original, used = {}, set()
+    for row in rows:
+        number = int(row["id"][1:])
+        target = tree / row["file"]
+        # Lines are found in the unmodified text, as for a copy of one row
+        if target not in original:
+            original[target] = target.read_text().splitlines(keepends=True)
+        index = locate(row, original[target])
+        if index is None:
+            alone[row["id"]] = "line not found"
+            continue
+        if (target, index) in used:
+            alone[row["id"]] = "line shared with another row"
+            continue
+        text, reason = gate(row, number)
+        if text is None:
+            alone[row["id"]] = reason
+            continue
+        used.add((target, index))
+        lines = target.read_text().splitlines(keepends=True)
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + text + "\n"
+        target.write_text("".join(lines))
+        gated[row["id"]] = index + 1
+        files.add(target)
+    for path in files:
+        if not add_selector(path):
+            raise RuntimeError(f"no port list end in {path}")
+    return gated, alone
+
+
+# Top-level builds and runs through the tree's own dv/run_top.py
+
+def load_run_top(tree):
+    spec = importlib.util.spec_from_file_location(f"run_top_{abs(hash(str(tree)))}", tree / "dv" / "run_top.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def compile_bench(args):
+    run_top = load_run_top(Path(args.tree).resolve())
+    binary = run_top.build(Path(args.out).resolve(), args.size, args.jobs, args.cxx_opt)
+    return 0 if binary else 1
+
+
+def simulate(args):
+    run_top = load_run_top(Path(args.tree).resolve())
+    tests = [test for test in run_top.TESTS if test.name == args.test and args.size in test.builds]
+    if not tests:
+        print(f"no test {args.test} in the {args.size} build")
+        return 1
+    test = dataclasses.replace(tests[0], plusargs=tests[0].plusargs + [f"+NVR_MUTANT={args.mutant}"], known="")
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    tag, passed, notes = run_top.run_one(Path(args.binary).resolve(), out, args.size, test)
+    print(f"{'PASS' if passed else 'FAIL'} {tag}")
+    for note in notes:
+        print(f"    {note}")
+    return 0
+
+
+def judge(code, output, run_dir, name, size):
+    """Outcome of one gated run. Only a failed check, the cycle watchdog (which fails the test) or
+    an assertion is a kill. A crash or a run without a result line is an error."""
+    if code is None:
+        return "timeout"
+    log = run_dir / "runs" / f"{name}.{size}.log"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    model = run_dir / "runs" / f"{name}.{size}.model.log"
+    model_text = model.read_text(errors="replace") if model.exists() else ""
+    if code != 0:
+        return "error"
+    if f"PASS {name}.{size}" in output:
+        return "survived"
+    if re.search(r"^TEST \S+ FAILED", text, re.MULTILINE) or "Assertion failed" in text:
+        return "killed"
+    if re.search(r"^TEST \S+ PASSED", text, re.MULTILINE) and "MISMATCH" in model_text \
+            and "Traceback" not in model_text:
+        return "killed"
+    return "error"
+
+
+def run_baseline_unit(name, out, timeout):
+    """The product tree against a unit bench, so a kill never comes from a test that fails anyway."""
+    build = out / "baseline" / f"unit-{name}"
+    code, output, elapsed = run_command(UNIT_TEST.format(build=build, name=name), out / "source", timeout)
+    (out / "baseline" / f"unit-{name}.log").write_text(output)
+    result = UNIT_RESULT.findall(output)
+    return code == 0 and bool(result) and result[-1][1] == "0", elapsed
+
+
+def run_one(row, out, timeout, cxx_opt):
     """One mutant on its own copy: status, the line it went to, the build, wall time and the tail."""
     tree = out / row["id"] / "tree"
     copy_tree(out / "source", tree)
@@ -476,7 +668,7 @@ def run_one(row, out, timeout):
     if kind == "unit":
         command = UNIT_TEST.format(build=build, name=name)
     else:
-        command = TOP_TEST.format(python=sys.executable, build=build, size=size, name=name)
+        command = TOP_TEST.format(python=sys.executable, build=build, size=size, cxx_opt=cxx_opt, name=name)
     code, output, elapsed = run_command(command, tree, timeout)
     (out / row["id"] / "run.log").write_text(output)
     if code is None:
@@ -504,6 +696,43 @@ def guarded(function, *arguments):
         return None, f"{type(error).__name__}: {error}"
 
 
+class Task:
+    def __init__(self, priority, cores, function, arguments, done):
+        self.priority = priority
+        self.cores = cores
+        self.function = function
+        self.arguments = arguments
+        self.done = done
+
+
+def dispatch(tasks, cores):
+    """Start tasks in priority order while their cores are free. A finished task may add tasks."""
+    free = cores
+    pending = list(tasks)
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=cores) as pool:
+        while pending or running:
+            pending.sort(key=lambda task: task.priority)
+            for task in list(pending):
+                need = min(task.cores, cores)
+                if need <= free:
+                    free -= need
+                    pending.remove(task)
+                    running[pool.submit(guarded, task.function, *task.arguments)] = (task, need)
+            finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                task, need = running.pop(future)
+                free += need
+                pending += task.done(future.result()) or []
+
+
+def memory_bytes():
+    try:
+        return os.sysconf("SC_PHYS_PAGES") * os.sysconf("SC_PAGE_SIZE")
+    except (ValueError, OSError):
+        return 8 << 30
+
+
 def run(args):
     wall = time.monotonic()
     rows = read_table(Path(args.table))
@@ -517,61 +746,146 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
 
-    # One snapshot of the tree for the baseline and every copy, because the tree may change
+    # One snapshot of the tree for the baselines and every copy, because the tree may change
     copy_tree(ROOT, out / "source")
 
-    # Baseline runs, one build per testbench and size
-    tests = {}
+    # Top-level rows share one gated copy, and a build of it per size
+    sizes = {}
     for row in selected:
         kind, name = row["test"].split(":", 1)
-        if kind == "unit":
-            tests.setdefault(("unit", name), set()).add(name)
-        elif kind == "top":
-            size = top_size(out / "source", name)
-            if size:
-                tests.setdefault(("top", size), set()).add(name)
-    baselines = [(kind, size, sorted(names)) for (kind, size), names in sorted(tests.items())]
-    (out / "baseline").mkdir(exist_ok=True)
+        if kind == "top":
+            sizes[row["id"]] = top_size(out / "source", name)
+    top_rows = [row for row in selected if sizes.get(row["id"])]
+    copy_tree(out / "source", out / "gated" / "tree")
+    gated, alone = gated_tree(top_rows, out / "gated" / "tree")
+    for identifier, reason in sorted(alone.items()):
+        print(f"{identifier} runs on its own copy: {reason}")
+    builds = sorted({sizes[row["id"]] for row in top_rows}, key=lambda size: size != "large")
 
-    # Rows that take longest go first, each with two cores
-    order = {"top": 0, "equiv": 1, "unit": 2}
-    queue = sorted(selected, key=lambda row: order.get(row["test"].split(":", 1)[0], 3))
-    # A top-level row peaks near 8 GiB (Verilator and two compile jobs), so memory can cap the rows
-    try:
-        memory = os.sysconf("SC_PHYS_PAGES") * os.sysconf("SC_PAGE_SIZE")
-    except (ValueError, OSError):
-        memory = 8 << 30
-    workers = max(1, min(args.jobs // 2, memory // (8 << 30)))
+    # A large build peaks near 3 GiB in Verilator and 4.5 GiB per C++ job, so memory caps the jobs
+    memory_jobs = max(1, int(memory_bytes() / (4.5 * (1 << 30))))
+    share = max(1, min(args.jobs, memory_jobs) // max(1, len(builds)))
     results = {}
     reference = {}
-    failed_baselines = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        base_futures = [pool.submit(guarded, run_baseline, job, out, args.timeout) for job in baselines]
-        futures = {pool.submit(guarded, run_one, row, out, args.timeout): row for row in queue}
-        for future in concurrent.futures.as_completed(base_futures):
-            outcome, note = future.result()
-            if outcome is None:
-                print(f"baseline crashed: {note}")
-                failed_baselines += 1
-            else:
-                reference.update(outcome)
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
+    binaries = {}
+    timings = {}
+    failed_setup = 0
+
+    def report(identifier, result):
+        results[identifier] = result
+        print(f"{identifier} {result[0]} after {result[3]:.0f} s", flush=True)
+
+    def gated_run(identifier, size, name, number):
+        run_dir = out / (identifier if number else f"baseline/{size}")
+        command = (f"{sys.executable} {ROOT / 'scripts' / 'mutants.py'} simulate --tree {out / 'gated' / 'tree'} "
+                   f"--binary {binaries[size]} --size {size} --test {name} --mutant {number} --out {run_dir}")
+        code, output, elapsed = run_command(command, out, args.timeout)
+        run_dir.mkdir(parents=True, exist_ok=True)
+        (run_dir / f"{name}.run.log").write_text(output)
+        return judge(code, output, run_dir, name, size), output, elapsed
+
+    def after_build(size):
+        def done(result):
+            nonlocal failed_setup
+            (out / "gated" / f"compile-{size}.log").write_text(str(result[1]))
+            if result[0] is None or result[0] != 0:
+                print(f"build {size} failed, see {out / 'gated' / 'build' / size / 'build.log'}")
+                failed_setup += 1
+                for row in top_rows:
+                    if sizes[row["id"]] == size and row["id"] in gated:
+                        report(row["id"], ("error", gated[row["id"]], size, 0.0, "gated build failed"))
+                return []
+            timings[f"build {size}"] = result[2]
+            print(f"gated {size} build after {result[2]:.0f} s", flush=True)
+            binaries[size] = out / "gated" / "build" / size / "nvr_tb"
+            tasks = []
+            names = sorted({row["test"].split(":", 1)[1] for row in top_rows if sizes[row["id"]] == size})
+            for name in names:
+                tasks.append(Task(1, 1, gated_run, ("baseline", size, name, 0), baseline_done(size, name)))
+            for row in top_rows:
+                if sizes[row["id"]] == size and row["id"] in gated:
+                    name = row["test"].split(":", 1)[1]
+                    tasks.append(Task(1, 1, gated_run, (row["id"], size, name, int(row["id"][1:])),
+                                      row_done(row, size)))
+            return tasks
+        return done
+
+    def baseline_done(size, name):
+        def done(result):
+            nonlocal failed_setup
+            if result[0] is None:
+                print(f"baseline top:{name} {size} crashed: {result[1]}")
+                failed_setup += 1
+                return []
+            status, _, elapsed = result
+            reference[("top", size, name)] = status == "survived"
+            timings[f"baseline top:{name} {size}"] = elapsed
+            print(f"baseline top:{name} {size} {'pass' if status == 'survived' else 'FAIL'} after {elapsed:.0f} s",
+                  flush=True)
+            return []
+        return done
+
+    def row_done(row, size):
+        def done(result):
+            if result[0] is None:
+                report(row["id"], ("error", gated[row["id"]], size, 0.0, result[1]))
+                return []
+            status, output, elapsed = result
+            report(row["id"], (status, gated[row["id"]], size, elapsed, "" if status != "error" else output[-600:]))
+            return []
+        return done
+
+    def unit_baseline_done(name):
+        def done(result):
+            nonlocal failed_setup
+            if result[0] is None:
+                print(f"baseline unit:{name} crashed: {result[1]}")
+                failed_setup += 1
+                return []
+            reference[("unit", name, name)] = result[0]
+            timings[f"baseline unit:{name}"] = result[1]
+            return []
+        return done
+
+    def single_done(row):
+        def done(result):
             if result[0] is None:
                 result = ("error", None, "", 0.0, result[1])
-            results[futures[future]["id"]] = result
-            print(f"{futures[future]['id']} {result[0]} after {result[3]:.0f} s", flush=True)
+            report(row["id"], result)
+            return []
+        return done
+
+    def build_task(size):
+        command = (f"{sys.executable} {ROOT / 'scripts' / 'mutants.py'} compile --tree {out / 'gated' / 'tree'} "
+                   f"--size {size} --jobs {share} --cxx-opt={args.cxx_opt} --out {out / 'gated' / 'build'}")
+        return Task(0, share, run_command, (command, out, args.timeout), after_build(size))
+
+    # Builds first, then the top-level runs as each build ends, and the unit and equivalence rows
+    # whenever cores are free
+    tasks = [build_task(size) for size in builds]
+    units = sorted({row["test"].split(":", 1)[1] for row in selected if row["test"].startswith("unit:")})
+    tasks += [Task(2, 2, run_baseline_unit, (name, out, args.timeout), unit_baseline_done(name)) for name in units]
+    for row in selected:
+        if row["id"] in gated:
+            continue
+        kind = row["test"].split(":", 1)[0]
+        cores = 1 if kind == "equiv" else 2
+        tasks.append(Task(2 if kind != "top" else 0, cores, run_one, (row, out, args.timeout, args.cxx_opt),
+                          single_done(row)))
+    workers = max(1, args.jobs)
+    dispatch(tasks, workers)
 
     passed = 0
-    failed = failed_baselines
+    failed = failed_setup
     for key, good in sorted(reference.items()):
-        print(f"baseline {key[0]}:{key[2]} {key[1]} {'pass' if good else 'FAIL'}")
+        print(f"baseline {key[0]}:{key[2]} {key[1] if key[0] == 'top' else ''} {'pass' if good else 'FAIL'}")
         failed += not good
     for row in selected:
         status, line, size, elapsed, tail = results[row["id"]]
         kind, name = row["test"].split(":", 1)
         size_key = name if kind == "unit" else size
-        if status == "killed" and not reference.get((kind, size_key, name), False):
+        if kind in ("top", "unit") and status in ("killed", "survived") \
+                and not reference.get((kind, size_key, name), False):
             status = "no-baseline"
         waived = status == "survived" and bool(row["waiver"])
         good = status in ("killed", "equivalent") or waived
@@ -586,9 +900,13 @@ def run(args):
     if waivers > 2:
         print(f"{waivers} waivers, at most 2 are allowed")
         failed += 1
-    print(f"wall time {time.monotonic() - wall:.0f} s with {workers} workers")
+    for size in builds:
+        if f"build {size}" in timings:
+            print(f"gated {size} build with {share} jobs and {args.cxx_opt}: {timings[f'build {size}']:.0f} s")
+    print(f"wall time {time.monotonic() - wall:.0f} s with {workers} cores")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -606,12 +924,31 @@ def main():
     run_parser.add_argument("--out", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=3600)
+    run_parser.add_argument("--cxx-opt", default="-O0")
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--only", default="")
+    # Steps of a run, each started as its own process so that a time-out can end it
+    compile_parser = commands.add_parser("compile")
+    compile_parser.add_argument("--tree", required=True)
+    compile_parser.add_argument("--size", required=True)
+    compile_parser.add_argument("--jobs", type=int, default=2)
+    compile_parser.add_argument("--cxx-opt", default="-O0")
+    compile_parser.add_argument("--out", required=True)
+    simulate_parser = commands.add_parser("simulate")
+    simulate_parser.add_argument("--tree", required=True)
+    simulate_parser.add_argument("--binary", required=True)
+    simulate_parser.add_argument("--size", required=True)
+    simulate_parser.add_argument("--test", required=True)
+    simulate_parser.add_argument("--mutant", type=int, required=True)
+    simulate_parser.add_argument("--out", required=True)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "compile":
+        return compile_bench(args)
+    if args.command == "simulate":
+        return simulate(args)
     return run(args)
 
 
