@@ -21,7 +21,7 @@ PARAMS_small := -GNUM_RAILS=1 -GNUM_PHASES=4
 BUILDS := large small
 
 .PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top coverage \
-	formal mutants mutants-draw synth pnr gls clean
+	formal mutants mutants-draw synth area pnr gls clean
 
 all: lint elab test
 
@@ -92,12 +92,16 @@ coverage:
 formal:
 	$(PYTHON) scripts/run_formal.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) dv/formal/*.sby
 
-# Deliberate one-line faults from the committed table, two cores per row
+# Deliberate one-line faults from the committed table, top-level rows on one gated build per size
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --out $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+# Cells and flops per unit of the large build, from a hierarchical synthesis
+area:
+	bash syn/area.sh $(BUILD)/area
 
 # Layout of the small build unit by unit, and the gate-level checks, outside the per-landing CI
 pnr:
