@@ -5,7 +5,7 @@ Neckar-VR closes up to two voltage loops on one 600 MHz clock. Each rail has its
 compensator state, sequencer and fault handling. The only hardware the rails share is the
 pipelined multiply-accumulate unit of the compensator, in which each rail owns a fixed slot, and
 a few engines that visit phases on a fixed round. What is seen at the ports and registers is
-specified in the interface specification (``interface.rst``). This document explains how the
+specified in the Neckar-VR interface specification. This document explains how the
 units implement it.
 
 Block diagram
@@ -1317,3 +1317,30 @@ rail_fault_event            prot         one cycle, a rail fault was detected
 iso_event                   prot         one cycle, some phase was isolated
 log_head, log_empty         prot         fault log head record and state
 ==========================  ===========  ===================================================================
+
+Area
+----
+
+The large build is dominated by logic that every phase carries for itself. A hierarchical
+synthesis of the large build (``make area``, which keeps every module boundary) gives the units in
+this order: ``nvr_dpwm``, ``nvr_sense``, ``nvr_comp``, ``nvr_ctrl``, ``nvr_share``, ``nvr_phase``
+and ``nvr_prot``. The README gives the figures. The balance and trim multipliers are already
+shared engines that visit one phase per cycle. Three more blocks could be shared the same way,
+and none of them is yet:
+
+* The next-period prediction and geometry of ``nvr_dpwm_phase`` run in every phase in every
+  cycle, but a result is needed only at the phase's next period start. One engine on a 16-cycle
+  round would save roughly 700 cells per phase, less about 900 cells of selection logic. The hazard
+  is a prediction up to 16 cycles old after a start, a change of ``P`` or an offset change, so
+  each of those would have to wait for its phase's turn. The width pipeline stays per phase,
+  because a new on-time has two cycles to reach the compare register.
+* The rail-sum trees of ``nvr_sense_rail_sum`` and ``nvr_share_sum`` are fed one phase per cycle
+  by the shared multipliers, so a running sum per rail (add the new value, subtract the old) could
+  replace them, about 10,000 cells in all. A phase that joins or leaves in the same cycle as
+  another phase's update needs care.
+* The four ``nvr_phase_step`` engines work only at commits and could be one.
+
+The sense captures, the overcurrent compare of ``nvr_prot_phase`` and the per-phase registers of
+``nvr_ctrl_phase`` must stay per phase, because ADC strobes arrive at any time, an overcurrent
+must act in the cycle it is seen, and software reads every register. These savings are
+estimates from the structure of the RTL, not synthesized.

@@ -5,7 +5,10 @@ The plan was reviewed before any RTL was written, by reviewers who had only the 
 the plan and worked concrete cases through it. A second review of the plan later added cases
 R1 to R5. A third review, of the change that brought the pre-biased soft start, the clipped-sample
 dead-phase rule, the load-sized and fast phase add, the gain normalization and the crowbar
-timeout, was made on the changed design description before its RTL and added cases C1 to C11.
+timeout, was made on the changed design description before its RTL and added cases C1 to C11. A fourth
+review, of a proposed change to the low side in a pre-biased soft start (narrowing the rising-ramp
+hold-off to skipped periods), added cases S1 to S8. That change was built and run on a copy, and
+it was not adopted, so those rows record the faults and the reasons.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
 fixes are part of the interface specification.
 
@@ -232,3 +235,62 @@ target, and medium where it corrupts a measurement or a record.
        has lasted ``P`` cycles, so with strobes at most 16 cycles apart a phase that starts to
        read 0 is off at most ``P + L + 35`` cycles later, inside two periods.
      - ``dead_phase_code_zero``, ``dead_phase_points_of_period``; proofs ``nvr_sense_run`` and ``nvr_prot_dead``
+   * - S1
+     - With the low side held off through every period that starts while the soft-start ramp
+       rises, each phase freewheels through the body diode between pulses. Under load the output
+       lags the ramp by up to ``(1 - D) * 0.7 V`` and the integrator winds up toward the
+       diode-path duty, so with ``DMAX`` at 5.5% and 20 A drawn the output is near 0 V when run
+       begins and UV trips.
+     - high
+     - Proposed: hold the low side off only in skipped periods of a rising ramp, so that a phase is
+       synchronous after its first pulse. Not adopted. On a copy it fixed this case, but the
+       SKIP-wide first pulses then sink current from a 90% pre-charge (S5), so
+       ``prebias_start_90`` dips below its floor. The present rule stays and the case is a known
+       issue.
+     - ``duty_clamp_windup`` (known failure)
+   * - S2
+     - The proposal removed the sentence that let the OV crowbar drive the low side in soft start.
+     - high
+     - No change needed while the present rule stays. The output priority table puts the crowbar
+       ahead of every soft-start rule.
+     - ``prebias_above_ov``, ``ov_crowbar_until_release``
+   * - S3
+     - It was not stated whether ``DIODE_EMU`` also takes the low side off between pulses.
+     - low
+     - The specification states that ``DIODE_EMU`` acts on skipped periods only.
+     - ``cover_skip_modes``
+   * - S4
+     - The rule that a phase drives no low side before its first pulse after it starts or resumes
+       is described in the design but not stated at the ports, and no assertion covers it.
+     - low
+     - Open. Listed as a known weakness.
+     - none
+   * - S5
+     - The compensator history is zero at soft start, so the duty starts from 0, the first pulses
+       are ``SKIP`` wide and below ``Vout / Vin``, and under load the output sags until the
+       integrator catches up. After a hiccup restart with 20 A drawn the output is near 0.74 V
+       when run begins.
+     - medium
+     - Not adopted in this revision. Preloading the history with a duty from a nominal input
+       voltage needs a new register. Listed as a known weakness.
+     - ``hiccup_restart_recovers`` (known failure), ``prebias_start_90``
+   * - S6
+     - Run entry depends on ``T`` alone, so an output that cannot follow the ramp enters run
+       below the target.
+     - medium
+     - Not adopted. UV reports such a rail, while a power-good condition on run entry would let
+       a rail sit in soft start with UV masked.
+     - ``duty_clamp_windup``
+   * - S7
+     - A pre-charge between the target and OV at no load stays above the target, because no phase
+       pulses and none sinks before its first pulse.
+     - low
+     - No change. The history is clamped at ``DMIN``, so nothing winds up, and the output follows
+       the load down until the loop pulses again.
+     - ``prebias_above_target``
+   * - S8
+     - No per-phase negative current limit is specified, so a long run of skipped periods with
+       the low side on keeps building negative current.
+     - medium
+     - Not adopted. Listed as a known weakness.
+     - none

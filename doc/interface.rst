@@ -4,7 +4,7 @@ Neckar-VR interface specification
 Neckar-VR regulates up to two output rails with up to twelve interleaved buck phases on one
 600 MHz clock. This document specifies everything seen at the ports of ``nvr_top`` and in its
 registers, fully enough to build a reference model and tests from it. The internal structure is
-described in the design description (``design.rst``).
+described in the Neckar-VR design description.
 
 Builds
 ------

@@ -53,10 +53,13 @@ to 16 cycles, phases may differ), conversion latency and zero offset. A test can
 silence an ADC, raise a stage fault flag, kill a stage (it stops switching) or short its high side.
 The output capacitor can be pre-charged to any voltage before a rail is enabled.
 
-The coefficients come from ``dv/tests/cases``. A test's rail set-up picks the file of its build
-and of the switching frequency nearest to its ``P`` (``coef_large_1m.txt`` for the large build at
-``P`` = 600, with 400 kHz, 1 MHz and 2 MHz as the choices). Where that file is missing the run
-prints a note and uses ``coef_default.txt``.
+The coefficients come from ``dv/tests/cases``. A test's rail set-up picks the file for the
+rail's sample count ``S`` (its assigned phases in the map the testbench wrote) and the switching
+frequency nearest to its ``P``, with 400 kHz, 1 MHz and 2 MHz as the choices. A rail of the
+default large-build split at ``P`` = 600 gets ``coef_s6_1m.txt``, for example. Each rail keeps
+its own set, and ``write_bank`` writes that set. Where the file is missing the run prints a note
+and the rail uses ``coef_default.txt``. The set is chosen at set-up only, so a test that changes
+``P`` later keeps the set of the first period.
 
 Monitors
 ~~~~~~~~
@@ -73,9 +76,13 @@ PWM, per phase         high and low never together, no drive with the enable low
                        ``DEAD`` cycles of off between high and low, and no two rising edges
                        closer than half of the shortest period ``P - P/4``, which would put two
                        pulses in one period
-add and shed           on request, rising edges of every watched phase between ``3P/4`` and
-                       ``3P/2`` apart, so a double or a missing pulse at an add, a shed or the
-                       re-interleaving after it shows
+add and shed           on request, per watched phase: no second pulse in a period and no period
+                       without one. A period lasts ``P - P/4`` to ``P + P/4`` and its rise lies
+                       between ``DEAD + 1`` and half the period less half the width, both from
+                       the register mirror and the duty port. A missing pulse is allowed only
+                       where a duty in force, with the share-trim bound, could put the width
+                       below ``SKIP``. A waking phase pulses within ``WAKE * 16`` cycles and one
+                       period of its enable rise
 latency, per rail      every duty has its sample at most 40 cycles earlier, in order
 reset                  PWM, enables, requests, duty strobes, IRQ, PREADY and PSLVERR low from
                        the first edge of reset
@@ -97,9 +104,9 @@ that tests use to time their stimulus come from the port grid: the first ``o_vad
 
 Most tests bring a rail up with a soft start of about 60,000 cycles (``SLEW`` 1748) and UV at
 1300 codes, and wait 40,000 cycles (150,000 in the small build) before they open a tight window.
-The wait prints when the output entered 1% of the target for good. It stays a fixed wait,
-because with the present coefficient sets the output takes 41,000 to 46,000 cycles after the
-rail enters run to settle to 1% in the large build at 1 MHz.
+The wait prints when the output entered 1% of the target for good. It stays a fixed wait. With
+the sets chosen by ``S`` the large-build tests at 1 MHz printed 25,000 to 39,000 cycles, and at
+400 kHz with twelve phases the output does not get there (see `Default coefficients`_).
 
 After a load step, and after the soft start of the pre-bias, shedding and phase-add tests, a
 settling check waits until the plant output has stayed within 1% of the target for 6,000
@@ -193,8 +200,9 @@ overcurrent_cycle_by_cycle         large         An overcurrent past the blankin
                                                  in the off-time holds the rise for that period only. Each adds
                                                  one to ``OC_COUNT``, the next period is normal, nothing is
                                                  isolated or logged. A long overcurrent counts once per period.
-vadc_timeout_hiccup                large         A silent voltage ADC faults the rail between 200 and 340 cycles
-                                                 after silence. Hiccup restarts time out again, and with
+vadc_timeout_hiccup                large         A silent voltage ADC faults the rail, and ``o_irq`` rises
+                                                 ``VADC_TIMEOUT + 1`` to ``VADC_TIMEOUT + 40`` cycles after the
+                                                 oldest unanswered request at the port. Hiccup restarts time out again, and with
                                                  ``RETRY_LIMIT`` 2 the third restart latches with a retry-limit
                                                  record and a new rail fault interrupt. ``FAULT_CLEAR`` restarts
                                                  the rail and clears the restart count.
@@ -359,14 +367,18 @@ X      reset asserted                                  none                     
 E      trimmed sample handed to the compensator        rail, trimmed code, target     alignment
 I      rail current of a boundary                      rail, current                  alignment
 N      active count changes                            rail, count                    alignment
-C      new active settings visible                     rail                           design
-S      rail state changes                              rail, state                    design
+C      new active settings visible                     rail                           alignment
+S      rail state changes                              rail, state                    alignment
 =====  ==============================================  =============================  ==========
 
-The model computes the trimmed code, the slewed target, the rail current and the active count
-itself. The lines marked for alignment never feed the model. They are compared with its values
-because a difference there shows where a fault starts, and it is reported as a mismatch. The
-commit and rail state lines still feed the model.
+The model computes the trimmed code, the slewed target, the rail current, the active count, the
+rail state and the commit cycle itself. The lines marked for alignment never feed the model. They
+are compared with its values because a difference there shows where a fault starts, and every
+difference is reported as a mismatch. A line that the model expects and does not find, or finds
+where it expects none, is a mismatch too. Where the model accepts a rail state change or a
+commit anywhere in a window of cycles (see `Tolerances`_), it takes the cycle of the matching
+``S`` or ``C`` line inside that window and goes on from there, and a line outside the window is
+a mismatch.
 
 What the model checks
 ~~~~~~~~~~~~~~~~~~~~~
@@ -381,6 +393,23 @@ started its update. The update start follows the sample hold rule exactly (busy 
 after a start in the rail's own slot and 15 after one in the other slot), so held and replaced
 samples and the ``OVERRUN`` count are predicted without a window, and every duty must be traced
 exactly 13 or 14 cycles after its update start.
+
+The rail state and the commits are predicted from the ports. Setting ``EN`` moves an off rail to
+soft start in the cycle after the write, and clearing it turns the rail off in the cycle after the
+write. Soft start ends in the cycle after the first cycle from ``h + 1`` on in which the model's
+own slewed target equals the committed target. A raised rail fault moves the rail to FAULT within
+the window of `Tolerances`_. OV and UV are raised in the hand-over cycle of the deciding sample,
+judged against the effective window that the model keeps, a voltage ADC timeout in cycle
+``R + VADC_TIMEOUT + 1`` of a request ``R`` that no strobe answered, and no phase left in the
+update that removes the last phase. The crowbar ends with a sample at or below ``OV_RELEASE`` or with a voltage
+ADC timeout, and the hiccup ends ``HICCUP_TIME * 1024`` cycles after its first cycle, with a soft
+start or with a retry-limit latch and its record. A commit of a rail that is on moves at the first
+boundary of the model's master counter after the request cycle and is traced in the cycle after it.
+These predictions also give the rail state, protection state, ``COMMIT_PENDING`` and
+``SLEW_DONE`` in ``STATUS``, ``FAULT_STATUS``, ``SLEW_VALUE``, the ``COMMIT`` read-back, the
+refusal of shadow and coefficient writes, and the voltage ADC timeout, no-phase and retry-limit
+records. ``SLEW_DONE`` is not judged in the cycle of a commit or of a first hand-over, where the
+specification does not say whether it follows the bypassed target.
 
 The current path is computed from the ``A`` and ``P`` lines. Each phase's valley is the last
 sample taken before the rising edge, its peak the first taken after the falling edge (a sample
@@ -417,18 +446,29 @@ zero while sharing is off or the phase is isolated, and must otherwise lie withi
 Tolerances
 ~~~~~~~~~~
 
-Where the specification leaves a timing open, the model accepts every outcome in the window
-below and checks the value at both ends.
+The model judges every value and cycle that the specification fixes. In the cases below it
+accepts a window instead and checks the value at both ends. Only the first row takes its window
+from the specification, and every other row is a known weakness of the model or of the
+specification, with its reason.
 
 ===============================  ==============================================================
 Case                             What is accepted, and why
 ===============================  ==============================================================
+stage fault                      outputs low 1 to 5 cycles after the flag rises, because the
+                                 flag acts at most 4 cycles after it rises and the outputs are
+                                 low from the cycle after detection (Power stages, Phase
+                                 isolation). In that time ``N`` may also read one more than the
+                                 model keeps, because another update of the rail may come first.
+current ADC timeout              outputs low 1 to 6 cycles after the silence reaches
+                                 ``IADC_TIMEOUT``, because the model takes the start of a wake
+                                 from the enable edge, which the specification does not tie to
+                                 the phase state
 period average timing            an average whose peak was strobed 4 to 21 cycles before a
                                  boundary or a read may or may not be in it, because the
                                  specification does not say when an average becomes the latest
 telemetry timing                 a boundary's ``TELEM_I`` update may land 3 to 8 cycles after
                                  it, because the specification counts 3 cycles from the boundary
-                                 while the rail current it averages is ready only later
+                                 while the rail current it averages is ready only 4 cycles after it
 skipped periods                  the model does not place the starts of skipped periods, so a
                                  phase with no rise for 1.3 periods, or one held off by a crowbar
                                  or a rail fault, gets an average bounded by the unclipped codes
@@ -436,29 +476,42 @@ skipped periods                  the model does not place the starts of skipped 
                                  open is taken from the enable edges
 wake end and shed end            a waking phase counts in ``Nd`` 0 to 3 cycles after its wake
                                  time ends, and a shedding phase leaves it from one cycle before
-                                 to two cycles after its enable falls, because the state change
-                                 and the registered output are not tied to one cycle
-commit request edge              refusals and ``COMMIT`` read-back within 1 cycle of the request,
-                                 and coefficient refusals within 1 cycle of a commit or swap end,
-                                 are not judged
-stage fault and ADC timeout      outputs must be low 1 to 5 cycles after the flag rises, or 1 to
-                                 6 cycles after the timeout, because the synchronizer and the
-                                 detection delay are only bounded
-sample at a state change         a sample handed over in the cycle the rail state changes may or
-                                 may not produce a duty
+                                 to two cycles after its enable falls, because the model does not
+                                 place the end of the last period of a shed phase and the
+                                 specification does not tie the enable to the phase state
+swap end                         coefficient refusals within 1 cycle of the rise of
+                                 ``SWAP_DONE`` are not judged, because the specification does not
+                                 give the cycle in which the old bank is free again
+fault response                   a raised rail fault shows in the rail and protection states 1
+                                 or 2 cycles later, and so does the end of a hiccup, because the
+                                 specification does not give this latency. The hiccup is counted
+                                 from the cycle after the fault or after the end of the crowbar.
+update in flight at a change     an update whose duty falls due up to the first cycle in which
+                                 the rail has left soft start or run may or may not produce its
+                                 duty, because protection may have left normal up to 2 cycles
+                                 earlier. A later duty of such an update is a mismatch.
 phase state                      ``PH_STATUS`` is not judged from 4 cycles before to 1 cycle
                                  after a state change the model makes, because a move shows
                                  from the cycle after its update and the model places some
                                  updates only within a window
+fault clear                      a latched rail cleared with ``EN`` set enters soft start 1 to 4
+                                 cycles after the write, because the specification gives no
+                                 latency for it
+second change of ``P``           a commit that changes ``P`` again within ``P + P/4`` (of the
+                                 old ``P``) after the last change may move at any boundary in
+                                 that time, because the model does not place phase period starts
+                                 and cannot tell when every phase runs the present ``P``
 ===============================  ==============================================================
 
 Known weaknesses
 ~~~~~~~~~~~~~~~~
 
-* The rail state and the commit cycle come from the design (``S`` and ``C`` lines). The
-  boundaries, the crowbar and every state-dependent check inherit them.
-* ``OC_COUNT``, ``SLEW_VALUE``, ``TELEM_V``, ``FAULT_STATUS`` and the voltage ADC timeout,
-  no-phase-left and retry-limit records are not predicted.
+* The specification does not name the cycle in which an OV or UV sample raises its fault. The
+  model raises it in the hand-over cycle of the sample, the cycle in which the specification
+  decides whether the compensator takes it.
+* ``OC_COUNT`` and ``TELEM_V`` are not predicted.
+* The specification does not say whether a retry-limit latch changes the fault code in
+  ``FAULT_STATUS``, so after one the model accepts the code before it or the retry-limit code.
 * The soft-start rule for the low side is judged at each low-side edge, with the target of that
   cycle, and not at the period start that the specification names, so a low side that turns on
   later in a soft-start period after the ramp has ended is not caught.
@@ -508,13 +561,16 @@ Default coefficients
 
 The compensator scales its error by ``G(N) = round(4096 * 12 / N)`` before the
 filter, so above the LC resonance the loop gain no longer grows with the active
-count and every set is designed for the twelve-phase plant. The sample rate
-still runs from 1.6 MS/s (small build at 400 kHz) to 24 MS/s (large build at
-2 MHz), and no single set holds the margins over that range. Software therefore
-programs one set per build and switching frequency, and the testbench loads
-them as described in `Plant and models`_.
-``dv/model/design_coefficients.py`` designs the sets and writes them to
-``dv/tests/cases``. Each is a type III compensator (integrator, double zero, a
+count and every set is designed for the twelve-phase plant. The sample rate is
+still ``S`` times the switching frequency. It runs from 400 kS/s (one assigned
+phase at 400 kHz) to 24 MS/s (twelve at 2 MHz), and no single set holds the
+margins over that range. A set therefore belongs to one sample count and one
+switching frequency, software programs the set for the rail's ``S`` and ``P``,
+and the testbench does the same as described in `Plant and models`_.
+``dv/model/design_coefficients.py`` designs a set for every ``S`` that the tests
+map onto a regulating rail (1, 2, 3, 4, 6 and 12) at each of the three
+frequencies and writes them to ``dv/tests/cases`` as
+``coef_s<S>_<frequency>.txt``. Each is a type III compensator (integrator, double zero, a
 pole on the ESR zero at 265 kHz and a high pole), mapped to z with the bilinear
 transform at the sample rate and rounded to Q3.20 with the integrator pole kept
 at exactly z = 1.
@@ -522,12 +578,24 @@ at exactly z = 1.
 ===================  ===========  =========  ===========  =========
 File                 Sample rate  Crossover  Double zero  High pole
 ===================  ===========  =========  ===========  =========
-coef_large_400k.txt  4.8 MS/s     55 kHz     10 kHz       550 kHz
-coef_large_1m.txt    12 MS/s      80 kHz     18 kHz       800 kHz
-coef_large_2m.txt    24 MS/s      80 kHz     18 kHz       800 kHz
-coef_small_400k.txt  1.6 MS/s     60 kHz     10 kHz       600 kHz
-coef_small_1m.txt    4 MS/s       80 kHz     14 kHz       800 kHz
-coef_small_2m.txt    8 MS/s       80 kHz     18 kHz       800 kHz
+coef_s1_400k.txt     400 kS/s     40 kHz     6 kHz        400 kHz
+coef_s1_1m.txt       1 MS/s       80 kHz     10 kHz       800 kHz
+coef_s1_2m.txt       2 MS/s       80 kHz     14 kHz       800 kHz
+coef_s2_400k.txt     800 kS/s     50 kHz     8 kHz        500 kHz
+coef_s2_1m.txt       2 MS/s       80 kHz     12 kHz       800 kHz
+coef_s2_2m.txt       4 MS/s       80 kHz     14 kHz       800 kHz
+coef_s3_400k.txt     1.2 MS/s     55 kHz     10 kHz       550 kHz
+coef_s3_1m.txt       3 MS/s       80 kHz     14 kHz       800 kHz
+coef_s3_2m.txt       6 MS/s       80 kHz     14 kHz       800 kHz
+coef_s4_400k.txt     1.6 MS/s     60 kHz     10 kHz       600 kHz
+coef_s4_1m.txt       4 MS/s       80 kHz     14 kHz       800 kHz
+coef_s4_2m.txt       8 MS/s       80 kHz     18 kHz       800 kHz
+coef_s6_400k.txt     2.4 MS/s     55 kHz     10 kHz       550 kHz
+coef_s6_1m.txt       6 MS/s       80 kHz     14 kHz       800 kHz
+coef_s6_2m.txt       12 MS/s      80 kHz     14 kHz       800 kHz
+coef_s12_400k.txt    4.8 MS/s     55 kHz     10 kHz       550 kHz
+coef_s12_1m.txt      12 MS/s      80 kHz     18 kHz       800 kHz
+coef_s12_2m.txt      24 MS/s      80 kHz     18 kHz       800 kHz
 ===================  ===========  =========  ===========  =========
 
 The double zero lies between the resonance of one phase (7.5 kHz) and that of
@@ -538,12 +606,15 @@ The crossover stays at 80 kHz or below because the 1 MHz and 2 MHz sets we
 tried with a 100 kHz crossover (and zeros at 8 kHz) passed the margins but swung
 between ``DMIN`` and ``DMAX`` after a full-load step in the closed-loop run
 described below. At 400 kHz it is lower still, because a phase that runs
-alone takes a new width only once per period.
+alone takes a new width only once per period. The set for one assigned phase at
+400 kHz (400 kS/s) has its crossover at 40 kHz and its zeros at 6 kHz, because
+with zeros at 8 kHz or above it keeps less than 45 degrees. Its slew still
+settles within 110 us.
 
 How the margins are found
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every set is checked for every ``N`` of its build on the plant of
+Every set is checked for every ``N`` from 1 to its ``S`` on the plant of
 `Plant and models`_, with all phases equal and the load as a constant current
 as in the testbench, so the small-signal plant does not depend on the load
 level. The timing is that of the design. The plant is sampled at the edge that
@@ -567,7 +638,7 @@ active slots and how old it is. Two models give the margins, and the worse figur
   converted to phase at the crossover.
 
 The averaged model is optimistic where one phase runs alone. For
-``coef_large_400k`` at ``N`` = 1 it gives 30.5 dB of gain margin, while the
+``coef_s12_400k`` at ``N`` = 1 it gives 30.5 dB of gain margin, while the
 sampled model gives 10.1 dB, and the sampled figure is the one that set the
 400 kHz crossovers.
 
@@ -585,37 +656,59 @@ Results
 
 ``python3 dv/model/design_coefficients.py`` prints the figures for every ``N``
 and ends with ``PASSED`` or ``FAILED``. ``--out dv/tests/cases`` rewrites the
-seven coefficient files and ``--compare`` adds the runs without normalization.
+nineteen coefficient files and ``--compare`` adds the runs without normalization.
 The worst case over ``N`` of each set is:
 
 ===================  =========  ======  ======  ===========  ============  ============
 Set                  Crossover  Phase   Gain    Step peak    Step settles  Slew settles
                      (kHz)      (deg)   (dB)    (mV)         (us)          (us)
 ===================  =========  ======  ======  ===========  ============  ============
-coef_large_400k      45 to 55   58.3    10.1    325          98            154
-coef_large_1m        73 to 80   49.7    13.2    200          46            35
-coef_large_2m        73 to 80   55.6    21.3    187          43            50
-coef_small_400k      51 to 53   54.4    10.3    105          46            66
-coef_small_1m        73 to 75   56.9    13.3    70           30            28
-coef_small_2m        73 to 75   54.8    21.2    65           24            30
+coef_s1_400k         26         52.8    12.6    49           48            110
+coef_s1_1m           74         57.3    12.0    19           8             35
+coef_s1_2m           73         56.5    18.8    17           7             20
+coef_s2_400k         39 to 40   52.2    11.3    66           43            79
+coef_s2_1m           73 to 74   54.3    13.6    38           25            33
+coef_s2_2m           73 to 74   57.6    19.7    35           9             33
+coef_s3_400k         45 to 47   52.1    9.4     87           43            59
+coef_s3_1m           73 to 74   56.9    13.0    53           26            27
+coef_s3_2m           73 to 74   59.8    22.3    51           27            40
+coef_s4_400k         51 to 53   54.4    10.3    105          46            66
+coef_s4_1m           73 to 75   56.9    13.3    70           30            28
+coef_s4_2m           73 to 75   54.8    21.2    65           24            30
+coef_s6_400k         45 to 50   55.5    10.9    170          63            95
+coef_s6_1m           73 to 76   59.0    13.2    104          38            37
+coef_s6_2m           73 to 76   60.8    22.3    99           37            51
+coef_s12_400k        45 to 55   58.3    10.1    325          98            154
+coef_s12_1m          73 to 80   49.7    13.2    200          46            35
+coef_s12_2m          73 to 80   55.6    21.3    187          43            50
 ===================  =========  ======  ======  ===========  ============  ============
 
-The worst phase margin is that of ``coef_large_1m`` with one phase (sampled
-delay margin), and the worst gain margin that of ``coef_large_400k`` with one
+The worst phase margin is that of ``coef_s12_1m`` with one phase (sampled
+delay margin), and the worst gain margin that of ``coef_s3_400k`` with one
 phase. The largest step peaks belong to twelve phases, where the step is
 360 A, and they go well past the 150 mV that a UV level of 1300 codes leaves
 below the target. Note that even a duty that jumped to ``DMAX`` (0x4000) at once would
 need about 2 us to move the inductor current, which costs about 130 mV on 3 mF
 and its ESR, so a step of that size needs a wider window or a higher ``DMAX``.
 
-Without normalization the same sets fail. Each of the six loses the margins at
-three to six of its counts, and ``coef_large_1m``, ``coef_large_2m`` and
-``coef_small_2m`` are unstable with one phase. There the loop gain is twelve
-times below the design and the crossover falls to 16 kHz, where the loop phase
-is close to -180 degrees. The recorded-sequence set without normalization, as
-the tests used it before, keeps the margins only for the small build at 1 MHz. At 1 MHz in the large build it is
-unstable with one phase and has 23 degrees with three, and at 400 kHz seven of
-the twelve counts miss the margins.
+Without normalization every set but ``coef_s1_400k`` loses the margins at one
+to six of its counts, and ``coef_s4_2m``, ``coef_s12_1m`` and ``coef_s12_2m``
+are unstable at some count. With one phase the loop gain is twelve times below
+the design and the crossover falls to 9 to 16 kHz, close to the one-phase
+resonance. The recorded-sequence set without normalization, as the tests used
+it before, keeps the margins only at ``S`` = 4 and 1 MHz and at ``S`` = 1 and 2
+at 2 MHz. With twelve assigned phases it is unstable at some count at 1 MHz and
+2 MHz, and at 400 kHz seven of the twelve counts miss the margins.
+
+The tests' soft start (``SLEW`` 1748 from a discharged output) adds a limit
+that the script does not check. UV is watched from the cycle the rail enters
+run, so the output must then be less than 300 codes (150 mV with UV at 1300)
+behind the target. ``coef_s12_400k`` misses this with twelve phases. In
+``freq_change_n12`` (60 A) the output is at 1207 codes when the rail enters run,
+UV follows about 400 cycles later and the rail goes to hiccup, and
+``shed_then_full_load_400k`` fails the same way. Zeros above 10 kHz would cut
+the lag, because the integral gain grows with the square of the zero frequency,
+but at 55 kHz they leave less than 45 degrees, so the set is unchanged.
 
 The runs use equal phases and no dither, and model neither diode conduction
 nor the soft start from a discharged output. Droop and boost are off. The runs
@@ -720,13 +813,12 @@ Mutants
 ``dv/mutants.tsv`` holds 30 deliberate one-line faults, drawn by ``scripts/mutants.py`` with
 ``shuf`` across the seven units, half in control logic. ``make mutants`` runs every row marked for
 CI, and all 30 are. The script copies the tree once, finds each row's line by its text (nearest to
-the recorded number when edits have moved it), applies the fault to its own copy and runs the
-named check:
+the recorded number when edits have moved it), applies the fault to a copy and runs the named
+check:
 
 * ``unit:<name>`` runs that unit testbench.
-* ``top:<test>`` builds only the top-level testbench the test needs, the large build unless the
-  test runs only on the small one, with C++ optimization ``-O0``, and runs that one test with its
-  own cycle limit.
+* ``top:<test>`` runs that one test with its own cycle limit, on the large build unless the test
+  runs only on the small one.
 * ``equiv:<module>`` proves the mutated module equivalent to the product module, for both builds
   when the module has a rail count. Yosys first matches the two by names
   (``equiv_struct``, ``equiv_simple``, ``equiv_induct``). If that fails, a SymbiYosys miter checks
@@ -734,10 +826,44 @@ named check:
   differ only in the cycle after a reset. A one-rail build holds the phase-to-rail map at zero, so
   the proofs tie it there.
 
-The same tests also run once on the unmodified copy, and a mutant counts as killed only when its
-test fails with the fault and passes without it. A test that fails because its cycle
-watchdog fires is a kill. A build error, a wall-clock time-out (one hour per row) or a line that
-can no longer be found is a failure of ``make mutants``. Rows run in parallel with two cores each.
+Unit and equivalence rows get a copy each, because each of them builds and runs in under a
+minute. A top-level testbench build takes several minutes, so the top-level rows do not.
+They share one gated copy, in which every top-level fault sits behind a run-time selector, and
+that copy is built once for each size that a row needs. A row's test then runs with
+``+NVR_MUTANT=<n>``, where ``n`` is the row's number (17 for M17). Every mutated module of the
+copy declares ``int nvr_mutant`` and reads the plusarg in an initial block, which leaves 0 when
+it is absent. The script switches a row's line in one of three forms:
+
+=======================  =====================================================================
+Line                     Gated form
+=======================  =====================================================================
+whole statement          ``if (nvr_mutant == 11) slew_done_r <= '0; else slew_done_r <=
+                         slew_done_nxt;``
+``if (...) begin``       ``if ((nvr_mutant == 27) ? (below_uv) : (!below_uv)) begin``
+part of an expression    the smallest parenthesized operand around the fault, or else the whole
+                         right-hand side of an ``assign``, as a ternary:
+                         ``((nvr_mutant == 17) ? (i_timeout == '0) : (i_timeout != '0))``
+=======================  =====================================================================
+
+The if and else branches of the first form are the row's new and old statements, so the
+selector picks one of the two texts exactly, and an ``if`` condition is only tested for zero.
+The third form is used only for operators that keep the width and signedness of the operand
+(not for a dropped ``!``), because a ternary of two operands of one type yields exactly the
+operand it selects. With the selector at a row's number the copy therefore behaves like that row
+alone, and at 0 like the product. A row whose line fits none of the forms, or shares its line with
+another row, runs on its own copy and build, and the run prints which rows do.
+
+Each test named by a top-level row also runs once on the gated build with ``+NVR_MUTANT=0``, and
+each unit testbench once on the unmodified copy. A mutant counts as killed only when its test
+fails with the fault and this baseline passes. Otherwise the row reports ``no-baseline``, which
+fails ``make mutants``. A failed check, a failed assertion or the cycle watchdog (which fails the
+test) is a kill. A build error, a crash, a run without a result line, a wall-clock time-out (one
+hour per step) or a line that can no longer be found is a failure of ``make mutants``.
+
+The gated builds start first and split ``MUTANT_JOBS`` between them, within one C++ compile job
+per 4.5 GiB of memory. As each build ends, its test runs start, one core each, and the unit and
+equivalence rows take whatever cores are free. The testbenches compile at ``-O0``, because the
+build takes longer than the runs.
 
 Two rows are waived, M09 and M10, with their reasons in the table. M06 (reset value of
 ``pulsed_r``) and M25 (``NUM_RAILS > 1`` to ``>= 1``) have equivalence proofs instead of tests.
@@ -931,9 +1057,10 @@ CI
 
 ``bash .ci/run`` checks for every tool it calls, installs NumPy and SciPy with pip, runs
 ``make ci`` and ends with the sum of every ``N passed, N failed`` line of the run. ``make ci`` runs
-``lint`` and ``elab`` first and then ``coverage``, ``formal`` and ``mutants`` side by side, with
-half of ``JOBS`` for the coverage run (which contains the self-checking tests), half for the
-mutants and one or two jobs for the proofs. ``make coverage`` runs ``make test`` with
+``lint`` and ``elab`` first, then ``coverage`` alone with every core (it holds the only run of
+the self-checking tests, and its two testbench builds take most of the memory), and then
+``formal`` and ``mutants`` side by side, the mutants with ``JOBS`` and the proofs with one job, or
+two on eight cores or more. ``make coverage`` runs ``make test`` with
 ``COVERAGE=1`` into its own build folder and then judges the merged figures with
 ``scripts/coverage.py``.
 
@@ -941,3 +1068,16 @@ Every top-level and unit run starts from random register contents. The testbench
 with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2``
 and ``+verilator+seed+<seed>``, where the seed is the test's own ``+SEED`` (1 when it has none).
 The random tests run on four seeds in each build.
+
+Gate level
+----------
+
+``make gls`` synthesizes the small build with the flow's synthesis and runs two checks on the
+netlist. The first starts the netlist from X in Icarus with the platform's cell models and
+requires every control output (PWM high and low, stage enables, voltage requests, duty strobes,
+IRQ, PREADY and PSLVERR) to be known once reset is released. The second builds the top-level
+testbench with ``NVR_GLS`` defined in Verilator against the same cell models and runs
+``soft_start_regulates``. Under ``NVR_GLS`` the trace taps inside the DUT read zero and the cover
+module is left out, so the model comparison does not run. The test is judged by the plant window
+and mean, the rail state read over APB, and the PWM, latency and reset monitors at the ports.
+Icarus cannot compile the testbench, which uses aggregate initializers and string methods.
