@@ -1292,11 +1292,17 @@ class TraceModel:
         if rail.prot == PROT_CROWBAR and rail.fault_cycle < cycle and \
                 value <= (rail.active["OV"] >> 16) & 0xFFF:
             self.end_crowbar(cycle, index)
+        normal_before = rail.prot == PROT_NORMAL
         self.check_window(cycle, index, value)
 
         # The compensator takes samples in soft start and run with protection normal
         taken = rail.state in (RAIL_SOFT_START, RAIL_RUN) and rail.prot == PROT_NORMAL
         if not taken:
+            # A first sample above OV still loads the target in its hand-over cycle, because the
+            # protection it trips is seen only after that cycle
+            if normal_before and rail.slew is None and rail.state == RAIL_SOFT_START:
+                rail.slew = (value << 16, cycle)
+                rail.slew_loaded = cycle
             self.model_target(cycle, index, traced[1] if traced else None)
             return
 
