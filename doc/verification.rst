@@ -978,41 +978,32 @@ the coverage run fails.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one coverage run of the committed design that precedes the regulation
-change (phase add sized by the load, fast add, gain normalization, pre-biased soft
-start, lone clipped captures and the voltage ADC timeout in the crowbar). That run held every test
-of the ``TESTS`` table in both builds (79 runs, 3 of them known issues) and both unit benches. The
-four coverage tests below were run separately on the same design and merged in. They add no line
-or branch to the figures.
+The figures below come from ``scripts/coverage.py`` on the coverage test run of this revision.
+That run held every test of the ``TESTS`` table in both builds (120 coverage files, known
+failures included) and both unit benches.
 
 =========  ======================  ====================
 Unit       Lines                   Branches
 =========  ======================  ====================
-nvr_comp   289 of 292 (99.0%)      79 of 87 (90.8%)
-nvr_ctrl   482 of 495 (97.4%)      126 of 127 (99.2%)
-nvr_dpwm   283 of 286 (99.0%)      80 of 81 (98.8%)
-nvr_phase  243 of 243 (100%)       61 of 64 (95.3%)
-nvr_prot   282 of 284 (99.3%)      72 of 74 (97.3%)
-nvr_sense  264 of 265 (99.6%)      82 of 84 (97.6%)
-nvr_share  247 of 256 (96.5%)      46 of 48 (95.8%)
+nvr_comp   339 of 340 (99.7%)      93 of 98 (94.9%)
+nvr_ctrl   493 of 505 (97.6%)      128 of 129 (99.2%)
+nvr_dpwm   288 of 289 (99.7%)      82 of 83 (98.8%)
+nvr_phase  278 of 278 (100%)       76 of 81 (93.8%)
+nvr_prot   267 of 269 (99.3%)      70 of 72 (97.2%)
+nvr_sense  312 of 312 (100%)       105 of 107 (98.1%)
+nvr_share  250 of 256 (97.7%)      46 of 48 (95.8%)
 nvr_sync   7 of 7 (100%)           2 of 2 (100%)
-total      2097 of 2128 (98.5%)    548 of 567 (96.6%)
+total      2234 of 2256 (99.0%)    602 of 620 (97.1%)
 =========  ======================  ====================
 
-The exclusion of the assertion code takes out 160 lines and 35 branches. Most of the lines and
+The exclusion of the assertion code takes out 180 lines and 37 branches. Most of the lines and
 branches left open are saturation arms (the MAC product, the error, the on-time sum, the share
 integrator and trim on the negative side, the UV and retry counters), the crossed duty limits
 (``DMIN`` above ``DMAX``), ``default`` arms of full case statements and the reset-value function
 of the rail registers, which Verilator evaluates at elaboration. ``scripts/coverage.py`` writes
 the full list to ``uncovered.txt`` in the coverage folder.
 
-Every cover point was hit except ``c_fast_add`` and ``c_vadc_timeout_in_crowbar``, whose features
-the measured design does not have. The cover points were refined after the full run, so their
-counts come from two sets of runs. The present cover file ran with the four coverage tests and 17
-top-level tests of the large build, which hit ``c_dither_*``, ``c_skip_*``,
-``c_swap_old_bank_busy``, ``c_commit_during_swap`` and all but eight of the other points. Those
-eight (``c_both_rails_fault``, the two latched entries and five log sources) were hit in the full
-run, where their conditions were the same.
+Every cover point was hit in the same run.
 
 A coverage build runs more slowly than a plain one. On the ``nvr_dpwm`` bench (``-O2``) a run
 took 14 to 20 s of CPU time against 9 to 11 s plain, about 1.6 times as long. On
