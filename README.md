@@ -85,7 +85,7 @@ and SciPy, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME` with t
 | `make coverage` | `make test` built with coverage into its own folder, then the merged figures against their targets |
 | `make formal` | every proof in `dv/formal/`, one task per job |
 | `make mutants` | all 30 mutant rows; unit and equivalence rows on their own copies, the top-level rows from one gated mutant copy per build, selected at run time |
-| `make ci` | lint and elab, then coverage, formal and mutants side by side |
+| `make ci` | lint and elab, then coverage (which holds the test run), then formal and mutants side by side |
 | `make synth` | synthesis of the large build and timing at the slow and fast corners |
 | `make area` | cells and flops per unit of the large build, from a synthesis that keeps every module |
 | `make pnr` | layout of the small build unit by unit, then cells, area, slack per corner, DRC and unrouted nets of each unit |
@@ -197,8 +197,9 @@ failing tests stay in the suite as known failures, so `make ci` passes while the
 - `make gls`: the netlist leaves reset with every control output known, but
   `soft_start_regulates` on the netlist keeps the output at 0 V. The cause is not analysed (the
   netlist, the cell models in Verilator, or the testbench without its trace taps).
-- `make ci` took 51 minutes on 8 cores while a layout ran beside it. Its time on 2 cores is
-  estimated from the CPU time, not measured, at 60 to 100 minutes.
+- `bash .ci/run` passed in 42 minutes on 8 cores while a layout ran beside it (179 minutes of CPU
+  time), against the aim of 30 minutes. Its time on 2 cores is not measured. Half the CPU time
+  gives about 90 minutes, inside the 120-minute limit but not by much.
 - The model computes every expected value from the ports, but where the specification leaves a
   cycle open (the cycle a fault is raised, a clear's start, `SWAP_DONE`) it accepts a window and
   aligns to the design's state and commit lines. The windows are listed in `doc/verification.rst`.
