@@ -204,4 +204,10 @@ failing tests stay in the suite as known failures, so `make ci` passes while the
   cycle open (the cycle a fault is raised, a clear's start, `SWAP_DONE`) it accepts a window and
   aligns to the design's state and commit lines. The windows are listed in `doc/verification.rst`.
 - No per-phase negative current limit is specified (design review S8), and the rule that a phase
-  drives no low side before its first pulse has no assertion (S4).
+  drives no low side before its first pulse is described only in the design description and has
+  no assertion (S4).
+- `nvr_dpwm_phase` works out the skip decision again in every cycle, so a duty that rises during a
+  skipped period can still release a pulse in it, while the interface specification says that the
+  skip decision is taken at the period start. The unit testbench accepts this behaviour.
+- The add and shed monitor does not know the OV crowbar or a rail fault from the ports, so after a
+  rail fault it reports the missing pulses of the faulted rail as well.
