@@ -116,7 +116,7 @@ layout runs below.
 | Large build, cells and flops per unit | none set | see the table below, 169,313 cells and 16,410 flops with every module kept | `make area` |
 | Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 146,076 cells; setup at the slow corner before placement -66.3 ps (a path from the voltage sample into the gain multiply of `nvr_comp`), fast corner +696.1 ps | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 62,514 cells, 6,807 flops, so the layout runs unit by unit | `make gls` (its synthesis step) |
-| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | four of seven units pass, `nvr_comp` misses setup by 29.9 ps at WC, `nvr_sense` stops in hold repair and `nvr_ctrl` did not finish, see the table below | `make pnr` |
+| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | five of seven units pass, `nvr_comp` misses setup by 29.9 ps at WC and `nvr_sense` stops in hold repair, see the table below | `make pnr` |
 | Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` on the netlist fails, the output stays at 0 V | `make gls` |
 
 Cells and flops per unit of the large build (`make area`). Keeping every module boundary costs
@@ -145,7 +145,7 @@ has every net routed and no router DRC violation.
 | nvr_phase | 5,888 | 722.8 | 77.4 | 33.9 | 648.0 | 16.6 | pass |
 | nvr_prot | 5,555 | 695.4 | 488.7 | 38.0 | 819.2 | 17.7 | pass |
 | nvr_sense | | | | | | | flow stopped in hold repair |
-| nvr_ctrl | | | | | | | routing not finished in this session |
+| nvr_ctrl | 14,017 | 1,750.1 | 40.1 | 65.9 | 355.1 | 18.1 | pass |
 
 ## Known issues
 
@@ -189,8 +189,7 @@ failing tests stay in the suite as known failures, so `make ci` passes while the
 - `make pnr`: `nvr_sense` does not finish, because hold repair after clock tree synthesis reaches
   the flow's buffer limit on the input paths (the SDC gives a minimum input delay of 5% of the
   period and a clock uncertainty of 50 ps for setup and hold alike). `nvr_comp` misses setup at
-  the slow corner by 29.9 ps. `nvr_ctrl` did not finish routing in this session. These are the first
-  layout attempts of these units on this RTL.
+  the slow corner by 29.9 ps. These are the first layout attempts of these units on this RTL.
 - `make synth` misses setup at the slow corner by 66.3 ps before placement, on the path from the
   voltage sample into the gain multiply of `nvr_comp`, which needs another pipeline stage. The
   unit layout of `nvr_comp` misses by 29.9 ps on the same kind of path.
