@@ -284,14 +284,14 @@ class CompensatorRail:
         return CompResult(error, scaled, partial, output, history, boost, duty, ontime_of(duty, cfg.period))
 
 
-def slew_step(target, committed, rate):
-    """One cycle of the 12.16 slewed target."""
+def slew_step(target, committed, rate, steps=1):
+    """The 12.16 slewed target after some cycles of slewing, one by default."""
     goal = committed << 16
     if rate == 0:
         return goal
     if target < goal:
-        return min(target + rate, goal)
-    return max(target - rate, goal)
+        return min(target + rate * steps, goal)
+    return max(target - rate * steps, goal)
 
 
 # Trace replay
@@ -446,9 +446,8 @@ class RailModel:
 
         # Sequencing and protection, predicted from the ports
         self.prot = PROT_NORMAL
-        self.prot_log = []
         self.state_log = []
-        self.status_logs = {"code": [], "restarts": []}
+        self.status_logs = {"prot": [], "code": [], "restarts": []}
         self.token = 0
         self.slew_loaded = None
         self.fault_cycle = None
@@ -1051,8 +1050,7 @@ class TraceModel:
     def set_prot(self, rail, prot, earliest, latest=None):
         """Protection state, seen in STATUS from a cycle or from somewhere in a window."""
         rail.prot = prot
-        rail.prot_log.append((earliest, earliest if latest is None else latest, prot))
-        del rail.prot_log[:-8]
+        self.log_status(rail, "prot", prot, earliest, latest)
 
     def status_at(self, rail, cycle):
         """Rail and protection state in a cycle, None where a change may or may not have happened."""
@@ -1060,13 +1058,7 @@ class TraceModel:
         for first, value in rail.state_log:
             if first <= cycle:
                 state = value
-        prot = PROT_NORMAL
-        for earliest, latest, value in rail.prot_log:
-            if latest <= cycle:
-                prot = value
-            elif earliest <= cycle:
-                prot = None
-        return state, prot
+        return state, self.logged_status(rail, "prot", cycle, PROT_NORMAL)
 
     def end_crowbar(self, cycle, index):
         rail = self.rails[index]
@@ -1292,24 +1284,22 @@ class TraceModel:
         if rail.prot == PROT_CROWBAR and rail.fault_cycle < cycle and \
                 value <= (rail.active["OV"] >> 16) & 0xFFF:
             self.end_crowbar(cycle, index)
-        normal_before = rail.prot == PROT_NORMAL
+        first = rail.prot == PROT_NORMAL and rail.slew is None and rail.state == RAIL_SOFT_START
         self.check_window(cycle, index, value)
+
+        # The first sample of a soft start loads the target in its hand-over cycle, after the window
+        # check and even when it is above OV, because the protection it trips is seen only after
+        # that cycle
+        if first:
+            rail.slew = (value << 16, cycle)
+            rail.slew_loaded = cycle
 
         # The compensator takes samples in soft start and run with protection normal
         taken = rail.state in (RAIL_SOFT_START, RAIL_RUN) and rail.prot == PROT_NORMAL
         if not taken:
-            # A first sample above OV still loads the target in its hand-over cycle, because the
-            # protection it trips is seen only after that cycle
-            if normal_before and rail.slew is None and rail.state == RAIL_SOFT_START:
-                rail.slew = (value << 16, cycle)
-                rail.slew_loaded = cycle
             self.model_target(cycle, index, traced[1] if traced else None)
             return
-
-        # The first sample of a soft start loads the target
-        if rail.slew is None and rail.state == RAIL_SOFT_START:
-            rail.slew = (value << 16, cycle)
-            rail.slew_loaded = cycle
+        if first:
             self.plan_run(index, cycle)
         target = self.model_target(cycle, index, traced[1] if traced else None)
 
@@ -1350,15 +1340,7 @@ class TraceModel:
         steps = cycle - at
         if steps <= 0:
             return
-        rate = rail.active["SLEW"]
-        goal = rail.active["VTARGET"] << 16
-        if rate == 0 or abs(goal - frac) <= rate * steps:
-            frac = goal
-        elif frac < goal:
-            frac += rate * steps
-        else:
-            frac -= rate * steps
-        rail.slew = (frac, cycle)
+        rail.slew = (slew_step(frac, rail.active["VTARGET"], rail.active["SLEW"], steps), cycle)
 
     def slew_commit(self, cycle, rail):
         previous = rail.commits[-2][1] if len(rail.commits) >= 2 else rail.initial_active
@@ -1391,13 +1373,8 @@ class TraceModel:
         frac, at = rail.slew
         if at > cycle:
             return None
-        goal = rail.active["VTARGET"] << 16
-        rate = rail.active["SLEW"]
-        steps = cycle - at
-        if steps and (rate == 0 or abs(goal - frac) <= rate * steps):
-            frac = goal
-        elif steps:
-            frac += rate * steps if frac < goal else -rate * steps
+        if cycle > at:
+            frac = slew_step(frac, rail.active["VTARGET"], rail.active["SLEW"], cycle - at)
         return frac if fraction else frac >> 16
 
     def check_window(self, cycle, index, value):
