@@ -31,5 +31,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # few picoseconds short without one.
 export HOLD_SLACK_MARGIN ?= 20
 
+# Hold repair after CTS needs many buffers, because the 50 ps uncertainty also
+# applies to hold and a flop loaded straight from an input port sees the 83 ps
+# minimum input delay against 90 to 170 ps of clock latency. On nvr_sense that
+# came to 1937 buffers, about 21% of the cells and just past the resizer's
+# default cap of 20%, so the repair stopped with RSZ-0060. The flow has no
+# variable for the cap, so a hook raises it after CTS and after global route.
+export NVR_MAX_BUFFER_PERCENT ?= 40
+export PRE_CTS_TCL = $(NVR_ROOT)/syn/repair_hook.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(NVR_ROOT)/syn/repair_hook.tcl
+
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
