@@ -1,4 +1,4 @@
-// Error normalization of one rail, e' = sat16((e * G + 2048) >>> 12), in two stages
+// Error normalization of one rail, e' = sat16((e * G + 2048) >>> 12), in three stages
 module nvr_comp_gain
   import nvr_pkg::*;
   import nvr_comp_pkg::*;
@@ -22,9 +22,30 @@ module nvr_comp_gain
   localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERR_MIN = {1'b1, {(ERR_W - 1) {1'b0}}};
 
-  // Partial products, one per four gain bits. The error arrives late in the start cycle (it is
-  // formed from the sample in the same cycle), so this stage gets only narrow products and the
-  // carry-save sum of all of them is left to the next cycle.
+  // Operand registers
+  //
+  // A fresh sample's error is formed from the sense input in the start cycle, after the input
+  // delay, the error subtract, its saturation and the hold mux. We register it before any multiply
+  // so that the path from the port ends at a flop.
+  logic                     operand_valid_r;
+  logic signed [ ERR_W-1:0] error_in_r;
+  logic        [GAIN_W-1:0] gain_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      operand_valid_r <= 1'b0;
+      error_in_r      <= '0;
+      gain_in_r       <= '0;
+    end else begin
+      operand_valid_r <= i_valid;
+      if (i_valid) begin
+        error_in_r <= i_error;
+        gain_in_r  <= i_gain;
+      end
+    end
+  end
+
+  // Partial products, one per four gain bits
   logic                                 part_valid_r;
   logic signed [SLICES-1:0][PART_W-1:0] part_r;
 
@@ -33,10 +54,10 @@ module nvr_comp_gain
       part_valid_r <= 1'b0;
       part_r       <= '0;
     end else begin
-      part_valid_r <= i_valid;
-      if (i_valid) begin
+      part_valid_r <= operand_valid_r;
+      if (operand_valid_r) begin
         for (int slice = 0; slice < SLICES; slice++) begin
-          part_r[slice] <= i_error * $signed({1'b0, i_gain[slice*SLICE_W+:SLICE_W]});
+          part_r[slice] <= error_in_r * $signed({1'b0, gain_in_r[slice*SLICE_W+:SLICE_W]});
         end
       end
     end
@@ -82,8 +103,8 @@ module nvr_comp_gain
   // Unit gain passes the error through
   property p_unit_gain;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_valid && (i_gain == GAIN_W'(GAIN_ONE)) |-> ##2 o_valid && (o_error == $past(
-        i_error, 2
+    i_valid && (i_gain == GAIN_W'(GAIN_ONE)) |-> ##GAIN_STAGES o_valid && (o_error == $past(
+        i_error, GAIN_STAGES
     ));
   endproperty
   a_unit_gain :

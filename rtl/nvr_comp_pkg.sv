@@ -19,19 +19,23 @@ package nvr_comp_pkg;
   localparam int GAIN_FRAC = 12;
   localparam int GAIN_ONE = 1 << GAIN_FRAC;
 
-  // Schedule in update steps. Step 0 is the first own slot at or after the start, and the two
-  // normalization stages put the b0 issue at step 2.
+  // Schedule in update steps. Step 0 is the first own slot after the start cycle, one cycle after
+  // a start in the other rail's slot and two after one in an own slot. The three normalization
+  // stages have e' ready at step 2, the b0 issue, or one cycle earlier.
   localparam int STEP_W = 4;
   localparam int MAC_LATENCY = 5;
-  localparam int GAIN_STAGES = 2;
-  localparam int FIRST_ISSUE_STEP = GAIN_STAGES;
+  localparam int GAIN_STAGES = 3;
+  localparam int OWN_START_LEAD = 2;
+  localparam int OTHER_START_LEAD = 1;
+  localparam int FIRST_ISSUE_STEP = 2;
   localparam int LAST_ISSUE_STEP = FIRST_ISSUE_STEP + 12;
   localparam int DUTY_STEP = FIRST_ISSUE_STEP + 11;
   localparam int PARTIAL_STEP = FIRST_ISSUE_STEP + 19;
 
-  // Bounds counted from the update start and from the sample hand-over
-  localparam int START_DUTY_BOUND = DUTY_STEP + 1;
-  localparam int START_PARTIAL_BOUND = PARTIAL_STEP + 1;
+  // Worst bounds counted from the update start and from the sample hand-over
+  localparam int START_DUTY_BOUND = DUTY_STEP + OWN_START_LEAD;
+  localparam int START_PARTIAL_BOUND = PARTIAL_STEP + OWN_START_LEAD;
+  localparam int START_ISSUE_BOUND = LAST_ISSUE_STEP + OWN_START_LEAD;
   localparam int SAMPLE_DUTY_BOUND = 30;
 
   // Boost beyond this magnitude always ends at a duty limit

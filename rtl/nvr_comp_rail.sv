@@ -1,7 +1,7 @@
 // One rail of the compensator: sample hold, product sequence, accumulation, clamps and on-time
 //
 // An accepted sample starts an update as soon as the rail is free and otherwise waits in a
-// one-deep hold. The update scales the error by the gain of its driving count in two stages,
+// one-deep hold. The update scales the error by the gain of its driving count in three stages,
 // issues b0 e'[n] in the next own MAC slot and then the six terms of the next partial sum, one per
 // own slot. Products come back tagged and are added in issue order, b0 e'[n] into the output and
 // the rest into the next partial. The output goes through the history clamp, boost and duty clamp
@@ -154,7 +154,8 @@ module nvr_comp_rail
     end
   end
 
-  // Issue sequence, one product every other cycle from the b0 issue
+  // Issue sequence, one product every other cycle from the b0 issue. Step 0 waits for the first
+  // own slot after the start.
   always_comb begin
     active_nxt = active_r;
     step_nxt   = step_r;
@@ -163,12 +164,12 @@ module nvr_comp_rail
       step_nxt   = '0;
     end else if (start) begin
       active_nxt = 1'b1;
-      step_nxt   = i_own_slot ? STEP_W'(1) : '0;
+      step_nxt   = '0;
     end else if (active_r) begin
       if (step_r == STEP_W'(LAST_ISSUE_STEP)) begin
         active_nxt = 1'b0;
         step_nxt   = '0;
-      end else begin
+      end else if ((step_r != '0) || i_own_slot) begin
         step_nxt = step_r + STEP_W'(1);
       end
     end
@@ -582,28 +583,28 @@ module nvr_comp_rail
   // Update bounds from the start cycle
   property p_duty_bound_own;
     @(posedge i_clk) disable iff (!i_rst_n || !accept)
-    start && i_own_slot |-> ##DUTY_STEP o_duty_valid;
+    start && i_own_slot |-> ##START_DUTY_BOUND o_duty_valid;
   endproperty
   a_duty_bound_own :
   assert property (p_duty_bound_own);
 
   property p_duty_bound_other;
     @(posedge i_clk) disable iff (!i_rst_n || !accept)
-    start && !i_own_slot |-> ##START_DUTY_BOUND o_duty_valid;
+    start && !i_own_slot |-> ##(DUTY_STEP + OTHER_START_LEAD) o_duty_valid;
   endproperty
   a_duty_bound_other :
   assert property (p_duty_bound_other);
 
   property p_partial_bound_own;
     @(posedge i_clk) disable iff (!i_rst_n || !accept)
-    start && i_own_slot |-> ##PARTIAL_STEP partial_done_r;
+    start && i_own_slot |-> ##START_PARTIAL_BOUND partial_done_r;
   endproperty
   a_partial_bound_own :
   assert property (p_partial_bound_own);
 
   property p_partial_bound_other;
     @(posedge i_clk) disable iff (!i_rst_n || !accept)
-    start && !i_own_slot |-> ##START_PARTIAL_BOUND partial_done_r;
+    start && !i_own_slot |-> ##(PARTIAL_STEP + OTHER_START_LEAD) partial_done_r;
   endproperty
   a_partial_bound_other :
   assert property (p_partial_bound_other);
@@ -611,14 +612,15 @@ module nvr_comp_rail
   // Seven products per update, a1 y[n] last
   property p_last_issue_own;
     @(posedge i_clk) disable iff (!i_rst_n || !accept)
-    start && i_own_slot |-> ##LAST_ISSUE_STEP (o_issue_valid && o_issue_op == OP_A1);
+    start && i_own_slot |-> ##START_ISSUE_BOUND (o_issue_valid && o_issue_op == OP_A1);
   endproperty
   a_last_issue_own :
   assert property (p_last_issue_own);
 
   property p_last_issue_other;
     @(posedge i_clk) disable iff (!i_rst_n || !accept)
-    start && !i_own_slot |-> ##(LAST_ISSUE_STEP + 1) (o_issue_valid && o_issue_op == OP_A1);
+    start && !i_own_slot
+    |-> ##(LAST_ISSUE_STEP + OTHER_START_LEAD) (o_issue_valid && o_issue_op == OP_A1);
   endproperty
   a_last_issue_other :
   assert property (p_last_issue_other);

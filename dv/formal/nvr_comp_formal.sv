@@ -26,8 +26,10 @@ module nvr_comp_formal
   input  logic        [NUM_RAILS-1:0][nvr_pkg::COUNT_W-1:0] i_drive_count
 );
 
-  // Seven products and the duty within this many cycles of the start
-  localparam int ISSUE_BOUND = LAST_ISSUE_STEP + 2;
+  // The specification's worst case, an update that starts in an own cycle, traces its duty 15
+  // cycles after the start and issues its last product 16 cycles after it
+  localparam int DUTY_BOUND = 15;
+  localparam int LAST_ISSUE_BOUND = 16;
   localparam int AGE_W = 5;
   localparam int COUNT_W = 4;
 
@@ -164,13 +166,13 @@ module nvr_comp_formal
     assert property (@(posedge i_clk) !checking_r || !i_rst_n || !duty_valid[rail] ||
                      (tracking_r && !duty_seen_r));
 
-    // The duty by START_DUTY_BOUND and all seven products by ISSUE_BOUND cycles after the start
+    // The duty and all seven products within their bounds
     a_duty_bound :
     assert property (@(posedge i_clk) !checking_r || !i_rst_n || !accept || !tracking_r ||
-                     (age_r <= AGE_W'(START_DUTY_BOUND)) || duty_seen_r);
+                     (age_r <= AGE_W'(DUTY_BOUND)) || duty_seen_r);
     a_issue_bound :
     assert property (@(posedge i_clk) !checking_r || !i_rst_n || !accept || !tracking_r ||
-                     (age_r < AGE_W'(ISSUE_BOUND)) || (issued_r == COUNT_W'(NUM_COEFS)));
+                     (age_r <= AGE_W'(LAST_ISSUE_BOUND)) || (issued_r == COUNT_W'(NUM_COEFS)));
     a_issue_count :
     assert property (@(posedge i_clk) !checking_r || !i_rst_n || !tracking_r ||
                      (issued_r <= COUNT_W'(NUM_COEFS)));

@@ -130,7 +130,7 @@ def synthetic_trace(corrupt=None):
         if number == corrupt:
             duty ^= 1
         entry = strobe + 4
-        lines.append(f"D {entry + (13 if entry % 2 == 0 else 14)} 0 {duty}")
+        lines.append(f"D {entry + (15 if entry % 2 == 0 else 14)} 0 {duty}")
     # With SLEW 0 the target jumps in the cycle after the first hand-over, so run follows a cycle later
     lines.append(f"S {start + 26} 0 2")
 
@@ -189,17 +189,17 @@ def test_hold():
     rail = CompensatorRail()
     cfg = CompConfig()
 
-    # 100 starts in its own slot and keeps the rail busy to 114, 103 waits for 115 and keeps it
-    # busy to 130 from another slot, 203 is held for 215 and replaced by 206. A duty is traced 13
+    # 100 starts in its own slot and keeps the rail busy to 116, 103 waits for 117 and keeps it
+    # busy to 132 from another slot, 203 is held for 217 and replaced by 206. A duty is traced 15
     # cycles after a start in an even cycle (rail 0's own) and 14 after one in an odd cycle.
     kept = [(100, 1590), (103, 1585), (200, 1603), (206, 1597)]
     for cycle, value in [(100, 1590), (103, 1585), (200, 1603), (203, 1591), (206, 1597)]:
         lines.append(f"V {cycle - 4} 0 {value}")
         lines.append(f"E {cycle} 0 {value} {1590 if cycle == 100 else 1600}")
-    for start, (cycle, value) in zip((100, 115, 200, 215), kept):
+    for start, (cycle, value) in zip((100, 117, 200, 217), kept):
         target = 1590 if cycle == 100 else 1600
         duty = rail.step(target - value, COEFS, cfg).duty
-        lines.append(f"D {start + 13 + start % 2} 0 {duty}")
+        lines.append(f"D {start + 15 - start % 2} 0 {duty}")
     lines.append("R 400 0x15c 0x1 0")
     lines.sort(key=lambda text: int(text.split()[1]))
     check = TraceModel(2, 12).replay(lines)
@@ -253,7 +253,7 @@ def pulsed_rail(codes, phase_ctrl=0x010404C0, level=0x006403E8, run=True, shed_f
         # is held at DMIN, which gives the pulse width of the phases.
         dmin = -(-width * 16 * 4096 // 600)
         lines += [f"W 15 0x118 0x{0xE0000000 | dmin:x} 15 0", "V 50 0 1600", "E 54 0 1600 1600",
-                  f"D 67 0 {dmin}", "S 56 0 2"]
+                  f"D 69 0 {dmin}", "S 56 0 2"]
     for number, code in enumerate(codes):
         for phase in range(4):
             base = start + number * 600 + phase * STEP_SMALL
@@ -319,7 +319,7 @@ def test_dead_phase():
 
 
 def test_trace_ends():
-    lines = ["W 10 0x100 0x101 3 0", "C 11 0", "S 11 0 1", "V 100 0 1600", "E 104 0 1600 1600", "D 117 0 0",
+    lines = ["W 10 0x100 0x101 3 0", "C 11 0", "S 11 0 1", "V 100 0 1600", "E 104 0 1600 1600", "D 119 0 0",
              "S 106 0 2",
              "V 200 0 1600", "E 204 0 1600 0"]
     expect(failures(lines + ["R 230 0x000 0x4e565200 0"]) == 0, "sample in flight at the end")
@@ -332,13 +332,13 @@ def test_droop_timing():
     # (25 each), because the peak of phase 2 is strobed at 615 and its average is not written
     # yet, so R_LL 0.5 gives D = 25 from hand-overs 8 cycles after the boundary.
     extra = ["W 5 0x440 0x100000 15 0", "W 6 0x13c 0x1 15 0", "W 8 0x114 0x8000 15 0", "W 9 0x10c 0x640 15 0",
-             "V 50 0 1500", "E 54 0 1500 1500", "D 67 0 0", "S 56 0 2"]
+             "V 50 0 1500", "E 54 0 1500 1500", "D 69 0 0", "S 56 0 2"]
     lines = pulsed_rail([25] * 2, run=False, extra=extra, width=16)
     samples = ["V 620 0 1500", "E 624 0 1500 1600", "V 621 0 1500", "E 625 0 1500 1600"]
-    good = lines + samples + ["D 637 0 1200", "D 653 0 900"]
+    good = lines + samples + ["D 639 0 1200", "D 655 0 900"]
     expect(failures(sorted(good, key=lambda text: int(text.split()[1])), 1, 4) == 0,
            "droop from 4 cycles after the rail current")
-    early = lines + samples + ["D 637 0 900", "D 653 0 900"]
+    early = lines + samples + ["D 639 0 900", "D 655 0 900"]
     expect(failures(sorted(early, key=lambda text: int(text.split()[1])), 1, 4) == 1, "early droop is found")
 
 
@@ -351,7 +351,7 @@ def test_sequencing():
         return failures(sorted(lines, key=lambda text: int(text.split()[1])), 1, 4)
 
     # The first sample loads T and SLEW 0 jumps to 1600, so run follows at h + 2
-    run = ["V 100 0 1590", "E 104 0 1590 1590", "D 117 0 0", "S 106 0 2", "I 624 0 0", "I 1224 0 0"]
+    run = ["V 100 0 1590", "E 104 0 1590 1590", "D 119 0 0", "S 106 0 2", "I 624 0 0", "I 1224 0 0"]
     expect(count(start + run) == 0, "soft start ends in the cycle after T reaches the target")
     expect(count(start + run[:3] + ["S 107 0 2"] + run[4:]) == 1, "a late run line is found")
     expect(count(start + run[:3] + run[4:]) == 1, "a missing run line is found")
@@ -363,7 +363,7 @@ def test_sequencing():
     expect(count(start + run + ov) == 0, "OV, crowbar, release and hiccup restart")
     expect(count(start + run + ov[:2] + ["S 207 0 3"] + ov[3:]) == 1, "a late fault line is found")
     expect(count(start + run + ov[:-1]) == 1, "a missing hiccup restart is found")
-    expect(count(start + run + ov + ["D 217 0 0"]) == 1, "a duty of the abandoned OV sample is found")
+    expect(count(start + run + ov + ["D 219 0 0"]) == 1, "a duty of the abandoned OV sample is found")
     expect(count(start + run + ov + ["R 500 0x160 0x4 0", "R 1500 0x160 0x104 0"]) == 0,
            "FAULT_STATUS shows OV and one restart")
     expect(count(start + run + ov + ["R 500 0x160 0x5 0"]) == 1, "a wrong fault code is found")
@@ -380,11 +380,11 @@ def test_sequencing():
 
     # The request at 321 gets no answer within VADC_TIMEOUT 16, so the timeout is raised at 338
     timeout = ["W 7 0x144 0x10 15 0", "W 10 0x10c 0x640 15 0", "W 19 0x100 0x101 3 0", "C 20 0", "S 20 0 1",
-               "V 30 0 1600", "E 34 0 1600 1600", "D 47 0 0", "S 36 0 2", "V 180 0 1600", "E 184 0 1600 1600",
-               "D 197 0 0"] + requests(20, 1)
+               "V 30 0 1600", "E 34 0 1600 1600", "D 49 0 0", "S 36 0 2", "V 180 0 1600", "E 184 0 1600 1600",
+               "D 199 0 0"] + requests(20, 1)
     expect(count(timeout + ["S 340 0 3", "R 400 0x024 0x86000000 0"]) == 0, "voltage ADC timeout and its record")
     expect(count(timeout + ["S 330 0 3"]) == 1, "an early timeout fault is found")
-    expect(count(timeout + ["V 330 0 1600", "E 334 0 1600 1600", "D 347 0 0"]) == 0, "a late answer in time")
+    expect(count(timeout + ["V 330 0 1600", "E 334 0 1600 1600", "D 349 0 0"]) == 0, "a late answer in time")
 
     # Clearing EN turns the rail off in the cycle after the write
     off = ["W 500 0x100 0x0 1 0", "S 501 0 0", "R 700 0x104 0x04400000 0"]

@@ -38,9 +38,9 @@ PROT_HICCUP = 2
 # Sample hold of the interface specification. Rail r owns the testbench cycles c with
 # (c + SLOT_PHASE) % 2 == r, because the slot bit leaves reset one cycle before cycle 0.
 SLOT_PHASE = 1
-BUSY_OWN = 14
+BUSY_OWN = 16
 BUSY_OTHER = 15
-TRACE_OWN = 13
+TRACE_OWN = 15
 TRACE_OTHER = 14
 
 
@@ -267,7 +267,7 @@ def rail_zero(bank0, bank1, garbage, load_step, windup):
     for index, count in enumerate((6, 3, 8, 1, 4, 12, 2, 9, 0, 5, 11)):
         handover = 57 + 50 * 60 * (index + 1)
         plan.drive_count(handover + (0, -1, 1)[index % 3], count)
-    drive(plan, load_step, 0, 700, first=57, spacing=50, boundary_offset=23, state_run=200,
+    drive(plan, load_step, 0, 700, first=57, spacing=50, boundary_offset=27, state_run=200,
           swaps=[(300, 1), (500, 0)], bank_values=(bank0, bank1), garbage=garbage, period_change=(600, 480))
     cycle = plan.last_cycle + 100
 
