@@ -31,6 +31,7 @@ module nvr_dpwm_phase
     // Phase inputs
     input logic signed  [  TRIM_W-1:0] i_share_trim,
     input phase_state_e                i_phase_state,
+    input phase_state_e                i_phase_state_nxt,
     input logic         [PERIOD_W-1:0] i_phase_offset,
     input logic                        i_isolated,
     input logic                        i_oc_cut,
@@ -120,6 +121,10 @@ module nvr_dpwm_phase
   logic        [   PERIOD_W-1:0] width_nxt;
   logic                          skip_r;
   logic                          skip_nxt;
+  logic                          skip_now;
+  logic                          zero_width;
+  logic                          skip_follow;
+  logic                          new_period_r;
 
   // Edge state
   logic                          period_drive_r;
@@ -165,6 +170,7 @@ module nvr_dpwm_phase
   logic                          low_nxt;
   logic                          enable_r;
   logic                          enable_nxt;
+  logic                          drive_enable;
   logic        [ HIGH_GAP_W-1:0] high_gap_r;
   logic        [ HIGH_GAP_W-1:0] high_gap_nxt;
   logic        [  LOW_GAP_W-1:0] low_gap_r;
@@ -184,7 +190,10 @@ module nvr_dpwm_phase
 
   // Soft start mode, taken with the rail state at the period start
   assign soft_now = start_now ? i_soft_rising : soft_period_r;
-  assign drive = running_r && rail_drives && member && !isolate;
+
+  // A shed period drives nothing in its last count, because a take-back in that cycle keeps the
+  // enable high and must not release a rise that the next state cuts at once
+  assign drive = running_r && rail_drives && member && !isolate && !shed_end;
 
   // Period start and end
   assign last = running_r && (remain_r == PERIOD_W'(1));
@@ -340,9 +349,17 @@ module nvr_dpwm_phase
     end else begin
       width_nxt = width_dithered[PERIOD_W-1:0];
     end
-    skip_nxt = (width_dithered < WIDTH_W'(i_skip_threshold)) || (limit_sel == '0) ||
-               ((width_dithered == '0) && (i_min_on == '0));
+    zero_width = (width_dithered == '0) && (i_min_on == '0);
+    skip_now   = (width_dithered < WIDTH_W'(i_skip_threshold)) || (limit_sel == '0) || zero_width;
   end
+
+  // The skip decision holds from the period start, so a duty that rises in a skipped period
+  // waits for the next one. A period that takes a new P decides again until its new on-time has
+  // passed both width stages, and so does a period moved onto a new P until it may arm. A width
+  // of zero still skips at once, because the edge counters would give it one count.
+  assign skip_follow = start_now || !running_r || rebase_r || (arm_hold_r != '0) ||
+                       (new_period_r && (elapsed_r < ELAPSED_W'(2)));
+  assign skip_nxt = skip_follow ? skip_now : (skip_r || zero_width);
 
   // Edge decisions, one cycle ahead of the outputs
   logic signed [POS_W-1:0] width_signed;
@@ -390,11 +407,24 @@ module nvr_dpwm_phase
     end else if (i_prot_state == PROT_CROWBAR) begin
       enable_nxt = enable_r;
     end else if (i_rail_state != RAIL_OFF) begin
-      enable_nxt = ((i_phase_state == PHASE_WAKE) || member) && !shed_finished_nxt;
+      enable_nxt = (i_phase_state_nxt == PHASE_WAKE) || (i_phase_state_nxt == PHASE_ACTIVE) ||
+                   ((i_phase_state_nxt == PHASE_SHED) && !shed_finished_nxt);
+    end
+
+    // The edge logic is gated by the same rule on the present state, which keeps the long path
+    // from nvr_phase out of it. The output registers also take the enable itself, so a phase
+    // never drives without it, whatever the next state says.
+    drive_enable = 1'b0;
+    if (isolate) begin
+      drive_enable = 1'b0;
+    end else if (i_prot_state == PROT_CROWBAR) begin
+      drive_enable = enable_r;
+    end else if (i_rail_state != RAIL_OFF) begin
+      drive_enable = ((i_phase_state == PHASE_WAKE) || member) && !shed_finished_nxt;
     end
 
     high_nxt = 1'b0;
-    if (enable_nxt && drive) begin
+    if (drive_enable && drive) begin
       high_nxt = high_r ? !fall_go : rise_go;
     end
 
@@ -402,7 +432,7 @@ module nvr_dpwm_phase
     hold_off = (i_diode_emulation && skip_r && !rise_done_r) || soft_now;
 
     low_nxt = 1'b0;
-    if (!enable_nxt) begin
+    if (!drive_enable) begin
       low_nxt = 1'b0;
     end else if (crowbar) begin
       low_nxt = high_gap_r >= HIGH_GAP_W'(i_dead_time);
@@ -459,7 +489,7 @@ module nvr_dpwm_phase
       pending_count_nxt = pending_count_r - 1'b1;
     end
 
-    pulsed_nxt  = drive && (pulsed_r || high_nxt);
+    pulsed_nxt  = drive && enable_nxt && (pulsed_r || high_nxt);
 
     elapsed_nxt = (elapsed_r == ELAPSED_MAX) ? ELAPSED_MAX : elapsed_r + 1'b1;
     at_zero_nxt = at_zero_r;
@@ -510,6 +540,7 @@ module nvr_dpwm_phase
       pending_count_r <= '0;
       pulsed_r        <= 1'b0;
       soft_period_r   <= 1'b0;
+      new_period_r    <= 1'b0;
       shed_finished_r <= 1'b0;
       elapsed_r       <= '0;
       at_zero_r       <= 1'b0;
@@ -547,13 +578,14 @@ module nvr_dpwm_phase
       pending_count_r <= pending_count_nxt;
       pulsed_r <= pulsed_nxt;
       soft_period_r <= soft_now;
+      new_period_r <= start_now ? frozen : new_period_r;
       shed_finished_r <= shed_finished_nxt;
       elapsed_r <= elapsed_nxt;
       at_zero_r <= at_zero_nxt;
       rebase_r <= rebase_candidate;
       arm_hold_r <= arm_hold_nxt;
-      high_r <= high_nxt;
-      low_r <= low_nxt;
+      high_r <= high_nxt && enable_nxt;
+      low_r <= low_nxt && enable_nxt;
       enable_r <= enable_nxt;
       high_gap_r <= high_gap_nxt;
       low_gap_r <= low_gap_nxt;
@@ -588,6 +620,7 @@ module nvr_dpwm_phase
   logic [TIMING_W-1:0] min_off_r;
   logic [DEAD_W-1:0] dead_r;
   logic crowbar_r;
+  logic first_pulse_r;
 
   // Reference lengths for the timing checks, counted from the outputs
   always_ff @(posedge i_clk) begin
@@ -600,6 +633,7 @@ module nvr_dpwm_phase
       min_off_r        <= '0;
       dead_r           <= '0;
       crowbar_r        <= 1'b0;
+      first_pulse_r    <= 1'b0;
     end else begin
       forced_r <= i_oc_cut || !drive || !enable_nxt;
       pulse_length_r <= high_r ? ((&pulse_length_r) ? pulse_length_r : pulse_length_r + 1'b1) : '0;
@@ -610,6 +644,7 @@ module nvr_dpwm_phase
       min_off_r <= i_min_off;
       dead_r <= i_dead_time;
       crowbar_r <= i_prot_state == PROT_CROWBAR;
+      first_pulse_r <= o_stage_en && (first_pulse_r || o_pwm_high);
     end
   end
 
@@ -659,15 +694,20 @@ module nvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     soft_now && (i_prot_state != PROT_CROWBAR) |=> !o_pwm_low);
 
+  // No low side before the first pulse after the enable rises, the crowbar excepted
+  a_low_after_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pwm_low && !crowbar_r |-> first_pulse_r);
+
   // The crowbar never raises an enable
   a_crowbar_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_prot_state == PROT_CROWBAR && !o_stage_en |-> !enable_nxt);
 
-  // Shed completion stops the phase, and only the crowbar keeps its enable
+  // Shed completion stops the phase, and only the crowbar or a take-back keeps its enable
   a_shed_done_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_shed_done |-> !o_running && (!o_stage_en || crowbar_r));
+      o_shed_done |-> !o_running && (!o_stage_en || crowbar_r || (i_phase_state != PHASE_SHED)));
 `endif
 
 endmodule

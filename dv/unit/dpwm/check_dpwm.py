@@ -180,9 +180,16 @@ def main():
         fits = [p for p in candidates if p - (p >> 2) <= length <= p + (p >> 2)]
         return fits[0] if len(fits) == 1 else None
 
+    def widths_of(commands):
+        """Every width a set of commands can give, with and without the dither count."""
+        if commands is None:
+            return None
+        return set().union(*({x >> 4} | ({(x >> 4) + 1} if x & 15 else set()) for x in commands))
+
     dither = defaultdict(list)
     widths = defaultdict(list)
     pulses_checked = defaultdict(int)
+    skip_holds = defaultdict(int)
 
     for phase in range(phases):
         periods = starts[phase]
@@ -235,6 +242,26 @@ def main():
             def limited(width):
                 return max(settings["min_on"], min(width, length - settings["min_off"]))
 
+            # The skip decision is taken at the period start and holds through the period
+            start_widths = widths_of(command(start))
+            if any(start - 4 <= c <= start + 4 for c in commits):
+                start_widths = None
+            if start_widths is not None and all(w < settings["skip"] for w in start_widths):
+                check.ok(not rises, f"{label}: pulse at {rises[:1]} in a period that started skipped")
+                if rises:
+                    continue
+                arrivals = [c for c in all_ontimes if start < c < stop]
+                if any(all(w >= settings["skip"] for w in widths_of({timeline.at(c)})) for c in arrivals):
+                    skip_holds[settings["diode"]] += 1
+                if any(start - 2 <= c <= stop for c in commits):
+                    continue
+                hold = outputs[phase].changes(start + settings["dead"] + 1, stop - 1)
+                level = outputs[phase].at(start + settings["dead"] + 1)
+                expected_level = (0, 0, 1) if settings["diode"] else (0, 1, 1)
+                check.ok(level == expected_level and not hold,
+                         f"{label}: skipped period holds {level} with changes {hold[:3]}, expected {expected_level}")
+                continue
+
             half = length >> 1
             edge_for_rise = rises[0] if rises else start + half
             commands = command(edge_for_rise)
@@ -252,24 +279,18 @@ def main():
             skip_all = all(w < settings["skip"] for w in choices)
             skip_none = all(w >= settings["skip"] for w in choices)
             if not rises:
-                check.ok(not skip_none, f"{label}: no pulse, on-time {x / 16:.4f} counts is above SKIP "
-                         f"{settings['skip']}")
-                # Hold low, or off in diode emulation, after the dead time of the last fall
-                if any(start - 2 <= c <= stop for c in commits):
-                    continue
-                # A new on-time in the period may end the skip, so the hold is checked up to it
-                arrivals = [c for c in all_ontimes if start < c < stop]
-                last = arrivals[0] if arrivals else stop - 1
-                hold = outputs[phase].changes(start + settings["dead"] + 1, last)
-                level = outputs[phase].at(start + settings["dead"] + 1)
-                expected_level = (0, 0, 1) if settings["diode"] else (0, 1, 1)
-                check.ok(level == expected_level and not hold,
-                         f"{label}: skipped period holds {level} with changes {hold[:3]}, expected {expected_level}")
+                if start_widths is not None:
+                    check.ok(not all(w >= settings["skip"] for w in start_widths),
+                             f"{label}: no pulse, on-time at the period start above SKIP {settings['skip']}")
+                else:
+                    check.ok(not skip_none, f"{label}: no pulse, on-time {x / 16:.4f} counts is above SKIP "
+                             f"{settings['skip']}")
                 continue
             if not falls:
                 check.ok(False, f"{label}: rise at {rises[0]} without a fall in the period")
                 continue
-            check.ok(not skip_all, f"{label}: pulse with on-time {x / 16:.4f} below SKIP {settings['skip']}")
+            if start_widths is None:
+                check.ok(not skip_all, f"{label}: pulse with on-time {x / 16:.4f} below SKIP {settings['skip']}")
             rise = rises[0] - start
             fall = falls[0] - start
             width = fall - rise
@@ -382,6 +403,54 @@ def main():
         if wake:
             rises = [c for c in rises if c < wake[0]]
         check.ok(not rises, f"phase {phase}: pulse at {rises[:1]} after shed done")
+
+    # The stage enable follows the phase state in the same cycle, so it rises with waking or active
+    # and falls with off
+    present = (PHASE_WAKE, PHASE_ACTIVE, PHASE_SHED)
+    enable_moves = 0
+    for cycle, phase, state, _ in log["Q"]:
+        previous = states[phase].at(cycle - 1)[0]
+        condition = rail.at(cycle - 1)
+        if previous == state or isolation[phase].at(cycle - 1) or condition[0] == RAIL_OFF or \
+                condition[1] == PROT_CROWBAR:
+            continue
+        if state in (PHASE_WAKE, PHASE_ACTIVE) and previous not in present:
+            expected = (0, 1)
+        elif state == PHASE_OFF and previous in (PHASE_WAKE, PHASE_ACTIVE):
+            expected = (1, 0)
+        else:
+            continue
+        seen = (outputs[phase].at(cycle - 1)[2], outputs[phase].at(cycle)[2])
+        check.ok(seen == expected, f"@{cycle} phase {phase}: enable {seen[0]} then {seen[1]} as the state moves "
+                 f"from {previous} to {state}, expected {expected[0]} then {expected[1]}")
+        enable_moves += 1
+    check.ok(enable_moves > 0, "no state move checked against the stage enable")
+
+    # After the enable rises the low side stays off until the first pulse, except in the crowbar
+    first_lows = 0
+    for phase in range(phases):
+        before = (0, 0, 0)
+        pulsed = False
+        waiting = False
+        for cycle, value in zip(outputs[phase].cycles, outputs[phase].values):
+            if value[2] and not before[2]:
+                pulsed = False
+                waiting = True
+            if value[1] and not before[1] and rail.at(cycle - 1)[1] != PROT_CROWBAR:
+                check.ok(pulsed, f"@{cycle} phase {phase}: low side on before the first pulse since the enable rose")
+                if waiting:
+                    first_lows += 1
+                    waiting = False
+            pulsed = pulsed or bool(value[0])
+            before = value
+    check.ok(first_lows > 0, "no first low side after an enable rise was seen")
+    print(f"enable moves checked: {enable_moves}, first low sides checked: {first_lows}")
+
+    # A duty that rises in a skipped period has waited for the next period start
+    print("skipped periods held against a raised duty: " +
+          ", ".join(f"diode {diode} {count}" for diode, count in sorted(skip_holds.items())))
+    for diode in (0, 1):
+        check.ok(skip_holds[diode] > 0, f"no raised duty held in a skipped period with diode emulation {diode}")
 
     # Wake: enable first, then the first period at the slot offset with no partial pulse
     for cycle, phase, state, offset in log["Q"]:

@@ -17,6 +17,7 @@ module nvr_dpwm_tb;
   logic [NUM_RAILS-1:0][ONTIME_W-1:0] ontime;
   logic signed [NUM_PHASES-1:0][TRIM_W-1:0] share_trim;
   phase_state_e [NUM_PHASES-1:0] phase_state;
+  phase_state_e [NUM_PHASES-1:0] phase_state_nxt;
   logic [NUM_PHASES-1:0][PERIOD_W-1:0] phase_offset;
   logic [NUM_PHASES-1:0] isolated;
   logic [NUM_PHASES-1:0] oc_cut;
@@ -39,34 +40,35 @@ module nvr_dpwm_tb;
       .NUM_RAILS (NUM_RAILS),
       .NUM_PHASES(NUM_PHASES)
   ) dut (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_rail_cfg      (rail_cfg),
-      .i_commit        (commit),
-      .i_rail_state    (rail_state),
-      .i_prot_state    (prot_state),
-      .i_soft_rising   (soft_rising),
-      .i_phase_rail    (phase_rail),
-      .i_ontime        (ontime),
-      .i_share_trim    (share_trim),
-      .i_phase_state   (phase_state),
-      .i_phase_offset  (phase_offset),
-      .i_isolated      (isolated),
-      .i_oc_cut        (oc_cut),
-      .o_boundary      (boundary),
-      .o_master_count  (master_count),
-      .o_period_settled(period_settled),
-      .o_phase_start   (phase_start),
-      .o_phase_skipped (phase_skipped),
-      .o_phase_rise    (phase_rise),
-      .o_phase_fall    (phase_fall),
-      .o_phase_high    (phase_high),
-      .o_phase_blank   (phase_blank),
-      .o_phase_running (phase_running),
-      .o_shed_done     (shed_done),
-      .o_pwm_high      (pwm_high),
-      .o_pwm_low       (pwm_low),
-      .o_stage_en      (stage_en)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rail_cfg       (rail_cfg),
+      .i_commit         (commit),
+      .i_rail_state     (rail_state),
+      .i_prot_state     (prot_state),
+      .i_soft_rising    (soft_rising),
+      .i_phase_rail     (phase_rail),
+      .i_ontime         (ontime),
+      .i_share_trim     (share_trim),
+      .i_phase_state    (phase_state),
+      .i_phase_state_nxt(phase_state_nxt),
+      .i_phase_offset   (phase_offset),
+      .i_isolated       (isolated),
+      .i_oc_cut         (oc_cut),
+      .o_boundary       (boundary),
+      .o_master_count   (master_count),
+      .o_period_settled (period_settled),
+      .o_phase_start    (phase_start),
+      .o_phase_skipped  (phase_skipped),
+      .o_phase_rise     (phase_rise),
+      .o_phase_fall     (phase_fall),
+      .o_phase_high     (phase_high),
+      .o_phase_blank    (phase_blank),
+      .o_phase_running  (phase_running),
+      .o_shed_done      (shed_done),
+      .o_pwm_high       (pwm_high),
+      .o_pwm_low        (pwm_low),
+      .o_stage_en       (stage_en)
   );
 
   int cycle;
@@ -81,6 +83,9 @@ module nvr_dpwm_tb;
     i_clk = 1'b0;
     forever #1 i_clk = ~i_clk;
   end
+
+  // Phase states move one edge after the script sets them, as nvr_phase registers its update
+  always @(posedge i_clk) phase_state <= phase_state_nxt;
 
   // Edge log, sampled at the end of each cycle
   always @(posedge i_clk) begin
@@ -134,9 +139,9 @@ module nvr_dpwm_tb;
   endtask
 
   task automatic set_phase(input int p, input phase_state_e state, input int offset);
-    phase_state[p]  = state;
+    phase_state_nxt[p] = state;
     phase_offset[p] = PERIOD_W'(offset);
-    $fdisplay(log_fd, "Q %0d %0d %0d %0d", cycle, p, state, offset);
+    $fdisplay(log_fd, "Q %0d %0d %0d %0d", cycle + 1, p, state, offset);
   endtask
 
   task automatic next_ontime(input int value);
@@ -169,7 +174,7 @@ module nvr_dpwm_tb;
   task automatic set_active(input int count, input int period);
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (p < count) set_phase(p, PHASE_ACTIVE, p * step_of(period, count));
-      else if (phase_state[p] == PHASE_ACTIVE) set_phase(p, PHASE_OFF, 0);
+      else if (phase_state_nxt[p] == PHASE_ACTIVE) set_phase(p, PHASE_OFF, 0);
     end
   endtask
 
@@ -235,7 +240,7 @@ module nvr_dpwm_tb;
     isolated = '0;
     oc_cut = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
-      phase_state[p]  = PHASE_OFF;
+      phase_state_nxt[p] = PHASE_OFF;
       phase_offset[p] = '0;
     end
 
@@ -271,8 +276,20 @@ module nvr_dpwm_tb;
     repeat (4) wait_boundary();
     next_ontime(3 * 16);
     repeat (4) wait_boundary();
+
+    // A duty that rises early in a skipped period waits for the next period start, with the low
+    // side held and then with diode emulation
+    wait_boundary();
+    tick(20);
+    set_ontime(100 * 16);
+    repeat (3) wait_boundary();
+    next_ontime(3 * 16);
+    repeat (4) wait_boundary();
     commit_timing(8, 16, 4, 4, 1'b1);
     repeat (4) wait_boundary();
+    tick(20);
+    set_ontime(100 * 16);
+    repeat (3) wait_boundary();
     next_ontime(290 * 16 + 9);
     repeat (20) wait_boundary();
     commit_timing(12, 24, 7, 4, 1'b0);
