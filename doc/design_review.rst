@@ -8,7 +8,13 @@ dead-phase rule, the load-sized and fast phase add, the gain normalization and t
 timeout, was made on the changed design description before its RTL and added cases C1 to C11. A fourth
 review, of a proposed change to the low side in a pre-biased soft start (narrowing the rising-ramp
 hold-off to skipped periods), added cases S1 to S8. That change was built and run on a copy, and
-it was not adopted, so those rows record the faults and the reasons.
+it was not adopted, so those rows record the faults and the reasons. A fifth review, of the
+release of that hold-off in a soft start, added cases S9 to S20. It was made on a first version
+that released the low side on the lag behind the ramp, and the cases are answered for the
+version that was kept, which releases it only when a sample reads the output discharged. A sixth
+review, of a second version (a release on a discharged start or on a drain of the pre-charge,
+and a slower ramp after a drain), added cases S21 to S28. The drain release and the slower ramp
+were dropped after that review, so those rows answer for the kept version as well.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
 fixes are part of the interface specification.
 
@@ -294,3 +300,141 @@ target, and medium where it corrupts a measurement or a record.
      - medium
      - Not adopted. Listed as a known weakness.
      - none
+   * - S9
+     - Releasing the low side on the lag behind the ramp turns a loaded pre-biased start
+       synchronous while the duty is still near 0, so it sinks from the charged output. The lag
+       cannot separate loaded from unloaded starts anyway, because a zero-history soft start
+       lags by 140 to 220 codes with no load.
+     - high
+     - The lag is not used. Only a sample at or below 64 codes releases the low side. A release
+       on a drain of the pre-charge was built on a copy and dropped, because it made the hiccup
+       restart under 20 A worse (1432 codes at run entry against 1448). A current-based release
+       was not adopted, because the modulator has no phase current.
+     - ``duty_clamp_windup``, ``hiccup_restart_recovers`` (known failure), ``prebias_start_30``,
+       ``prebias_start_90``
+   * - S10
+     - One low sample (noise, a load blip) set a sticky flag and committed a no-load pre-charge to
+       synchronous periods.
+     - high
+     - Only a sample at or below 64 codes releases, which a pre-charge worth keeping never reads.
+     - ``prebias_start_30``, ``prebias_start_90``, ``prebias_hiccup_restart``
+   * - S11
+     - A slower ramp while the output lags keeps a short circuit in soft start, with UV masked, for
+       up to 7 times the nominal ramp.
+     - high
+     - The ramp is not slowed, so the soft start keeps its length and a short trips UV in run as
+       before.
+     - none
+   * - S12
+     - ``SLEW_RATE = 0`` against the quarter-rate formula gave a step of 1 instead of a jump.
+     - medium
+     - No quarter rate, so a rate of 0 jumps as before.
+     - none
+   * - S13
+     - A ramp down under load could lag and step down slowly, holding ``T`` above the target.
+     - low
+     - No lag rule. A ramp down is unchanged.
+     - ``prebias_above_target``, ``prebias_above_ov``
+   * - S14
+     - The change from the diode path to synchronous periods raises the average switch-node
+       voltage by up to the diode drop, and no overshoot bound was shown.
+     - high
+     - A release now happens only at or below 32 mV, before any duty has wound up, so there is
+       no step. The windows of the covering tests measure it.
+     - ``duty_clamp_windup``, ``soft_start_regulates``
+   * - S15
+     - With ``DMAX`` at 5.5% and run entered on ``T`` alone, the clamped start could still enter
+       run below UV.
+     - low
+     - No change. The start from 0 V is released by its first sample, so the clamped output
+       holds about 0.66 V, above the test's UV of 400 codes. A power-good condition stays out
+       (S6).
+     - ``duty_clamp_windup``
+   * - S16
+     - The lag test ignores droop.
+     - low
+     - No lag test.
+     - none
+   * - S17
+     - Phases change mode at their own period starts, so for up to one period some are
+       synchronous and some on the diode path, which sharing and dead-phase detection see.
+     - medium
+     - No change. A release comes at or below 32 mV, where the phases carry little current, a
+       pulsing phase has ripple, so the dead-phase rule does not take it, and the share
+       integrators move by one period's error within ``BOUND``.
+     - none
+   * - S18
+     - The width and sign of the lag compare were not given.
+     - low
+     - The release compares the 12-bit trimmed code with 64, unsigned.
+     - ``duty_clamp_windup``
+   * - S19
+     - It was open whether an OV in soft start keeps the rail in soft start with a stale flag.
+     - low
+     - An OV moves the rail to fault in the next cycle, which clears the release, and no sample
+       is taken in the crowbar. The crowbar stays ahead of the soft-start rules.
+     - ``prebias_above_ov``, ``ov_crowbar_until_release``
+   * - S20
+     - A model that took the release from the traced target would not catch a wrong rule.
+     - medium
+     - The model takes the release from its own trimmed samples, which it also compares with
+       the trace. The first low side after a release, at the first count of the next period, is
+       not judged against the fall before it.
+     - ``vadc_timeout_hiccup``, ``duty_clamp_windup``
+   * - S21
+     - A loaded pre-charged start that is never released stays on the body-diode path until run,
+       and holds a duty about the diode drop over the input voltage too high. At run every phase
+       turns synchronous, and the average switch-node voltage steps by up to about 0.66 V, which
+       risks OV. A load that appears in the middle of the ramp does the same.
+     - high
+     - Not adopted. A fix needs the phase current in the modulator or a duty preset from the input
+       voltage, which is a new register (S5). Listed as a known weakness.
+     - ``hiccup_restart_recovers`` (known failure), ``prebias_hiccup_restart``
+   * - S22
+     - A release at near-zero duty turns a charged output synchronous and sinks current from it,
+       with no bound on the reverse phase current.
+     - high
+     - Adopted. The drain release was dropped, so only a sample at or below 64 codes (32 mV)
+       releases the low side, when no charge is left to sink.
+     - ``prebias_start_30``, ``prebias_start_90``, ``duty_clamp_windup``
+   * - S23
+     - The drain test counted samples, not time, so at S = 12 a dip of a quarter period released
+       a no-load pre-charge.
+     - medium
+     - Adopted. The drain test was dropped.
+     - ``prebias_start_90``
+   * - S24
+     - The slower ramp after a drain kept a short that appears in the middle of the ramp in soft
+       start, with UV masked, 4 to 7 times longer, and slowed a start that began discharged.
+     - medium
+     - Adopted. The slower ramp was dropped, so the soft start keeps its nominal length.
+     - none
+   * - S25
+     - A restart with the output between the target and OV, or a commit that lowers ``VTARGET``
+       below ``T``, gives normal periods at near-zero duty, so the output is sunk toward the
+       target.
+     - high
+     - Not changed. A ramp down is meant to bring the output to its target, and the interface
+       specification states that such periods are normal and sink current at the rate ``T`` sets.
+     - ``prebias_above_target``
+   * - S26
+     - The stated bound on the slowed soft start was wrong for rates that are not a multiple of 4.
+     - low
+     - No slower ramp, so no bound is needed.
+     - none
+   * - S27
+     - Left open: whether a hiccup restart counts as a start for the first-pulse rule, the mode of
+       a period that began in a fault, and how dead-phase detection and overcurrent treat reverse
+       current after a release.
+     - low
+     - The release acts only from the cycle after a discharged sample and only on the hold-off,
+       so a period that began before it keeps its mode. Reverse current after a release is
+       limited to what a 32 mV output can give. The first-pulse rule is stated in the design
+       description and has no assertion (S4).
+     - ``vadc_timeout_hiccup``, ``duty_clamp_windup``
+   * - S28
+     - It was not stated that isolation and shedding take priority over a release.
+     - low
+     - The release changes only the hold-off of a driving phase. Isolation and the crowbar keep
+       their places in the output priority of the interface specification.
+     - ``phase_loss_stage_fault``

@@ -4,7 +4,7 @@
 // The sequencer follows EN and the protection state. Soft start holds the slewed target at zero
 // until the first sample it hands to the compensator, loads that sample, and then walks toward
 // the committed target in a 12.16 accumulator whose compare logic avoids a carry chain in series
-// with the step adder.
+// with the step adder. A soft start whose output reads discharged releases the low-side hold-off.
 module nvr_ctrl_rail
   import nvr_pkg::*;
 (
@@ -70,6 +70,7 @@ module nvr_ctrl_rail
   localparam int TELEM_V_W = VCODE_W + 1 + TELEM_FRAC;
   localparam int TELEM_I_W = RAIL_CUR_W + TELEM_FRAC;
   localparam int FRAC_W = TARGET_FRAC;
+  localparam int SOFT_DISCHARGED = 64;
 
   // Register word to and from the shadowed fields
   function automatic logic [APB_DATA_W-1:0] pack_word(input rail_cfg_t cfg,
@@ -430,6 +431,9 @@ module nvr_ctrl_rail
   logic                load;
   logic                waiting_nxt;
   logic [TARGET_W-1:0] base;
+  logic                taken;
+  logic                released_r;
+  logic                released_nxt;
 
   assign running = (state_r == RAIL_SOFT_START) || (state_r == RAIL_RUN);
   assign running_nxt = (state_nxt == RAIL_SOFT_START) || (state_nxt == RAIL_RUN);
@@ -483,20 +487,34 @@ module nvr_ctrl_rail
     end
   end
 
+  // A sample at or below SOFT_DISCHARGED finds no charge to keep, so the low side is released for
+  // the rest of the soft start.
+  assign taken = i_vsample_valid && (state_r == RAIL_SOFT_START) && (i_prot_state == PROT_NORMAL);
+
+  always_comb begin
+    released_nxt = released_r || (taken && (i_vsample <= VCODE_W'(SOFT_DISCHARGED)));
+    if (state_nxt != RAIL_SOFT_START) begin
+      released_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slew_r <= '0;
       slew_done_r <= RST_STATUS[STATUS_SLEW_DONE_BIT];
       waiting_r <= 1'b0;
+      released_r <= 1'b0;
     end else begin
       slew_r <= slew_nxt;
       slew_done_r <= slew_done_nxt;
       waiting_r <= waiting_nxt;
+      released_r <= released_nxt;
     end
   end
 
-  // No sinking while the soft start ramp rises
-  assign o_soft_rising = (state_r == RAIL_SOFT_START) && ((waiting_r && !load) || below);
+  // No sinking while the soft start ramp rises from a charged output
+  assign o_soft_rising = (state_r == RAIL_SOFT_START) && ((waiting_r && !load) || below)
+      && !released_r;
 
   // Telemetry averages
   // The voltage average is never negative, so its sign bit goes unread
@@ -664,6 +682,18 @@ module nvr_ctrl_rail
   // The loaded sample is the target the compensator sees
   a_load_bypass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> (o_target == i_vsample));
+
+  // A release lives only in soft start, holds to its end and ends the hold-off
+  a_release_soft_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != RAIL_SOFT_START) |-> !released_r);
+
+  a_release_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      released_r && (state_nxt == RAIL_SOFT_START) |=> released_r);
+
+  a_released_not_rising :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) released_r |-> !o_soft_rising);
 
   // A commit copies the whole shadow in one edge, FAST_ADD included
   a_commit_copies :
