@@ -30,7 +30,7 @@ DESIGN_PHASES = 12
 # SENSE_TO_DUTY cycles after the strobe and reaches the compare register two cycles later.
 CLOCK = 600e6
 ADC_LATENCY = 20
-SENSE_TO_DUTY = 18
+SENSE_TO_DUTY = 19
 SAMPLE_AT = 2
 WIDTH_AT = 1 + ADC_LATENCY + 1 + SENSE_TO_DUTY + 2
 DEAD = 8
@@ -75,6 +75,16 @@ DEFAULT_LOAD_RESISTANCE = VOUT / 50.0
 # period, which costs margin in the sampled loop long before the averaged loop shows it. At
 # S = 1 and 400 kHz the zeros go down to 6 kHz, because with a 40 kHz crossover zeros at 8 kHz
 # and above leave less than 45 degrees.
+#
+# Three sets leave that pattern for large-signal reasons that the margins do not show. S = 6 at
+# 1 MHz crosses at 100 kHz with zeros at 22 kHz, because a soft start with the phases off between
+# pulses ends on the duty of discontinuous conduction, and a slower loop lets a 0.9 V rail at
+# light load reach OV before the integrator has pulled that duty back. S = 4 at 1 MHz is slower
+# (50 kHz, zeros at 12 kHz, high pole 400 kHz), because with the error scaled by 12 at one phase
+# an 80 kHz set drives a single sample 60 codes low into both clamps. S = 12 at 400 kHz crosses
+# at 70 kHz with zeros at 11 kHz to cut the soft-start lag at twelve phases. It also has to
+# survive P = 300, because a test that changes P keeps its first set, and there it grows no
+# faster than a 55 kHz set with zeros at 10 kHz.
 SHAPES = {
     (1, "400k"): (40e3, 6e3, POLE_ESR, 400e3),
     (1, "1m"): (80e3, 10e3, POLE_ESR, 800e3),
@@ -86,12 +96,12 @@ SHAPES = {
     (3, "1m"): (80e3, 14e3, POLE_ESR, 800e3),
     (3, "2m"): (80e3, 14e3, POLE_ESR, 800e3),
     (4, "400k"): (60e3, 10e3, POLE_ESR, 600e3),
-    (4, "1m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (4, "1m"): (50e3, 12e3, POLE_ESR, 400e3),
     (4, "2m"): (80e3, 18e3, POLE_ESR, 800e3),
     (6, "400k"): (55e3, 10e3, POLE_ESR, 550e3),
-    (6, "1m"): (80e3, 14e3, POLE_ESR, 800e3),
+    (6, "1m"): (100e3, 22e3, POLE_ESR, 800e3),
     (6, "2m"): (80e3, 14e3, POLE_ESR, 800e3),
-    (12, "400k"): (55e3, 10e3, POLE_ESR, 550e3),
+    (12, "400k"): (70e3, 11e3, POLE_ESR, 550e3),
     (12, "1m"): (80e3, 18e3, POLE_ESR, 800e3),
     (12, "2m"): (80e3, 18e3, POLE_ESR, 800e3),
 }
@@ -210,6 +220,20 @@ def frequency_margins(b_int, a_int, period, samples, phases, gain):
     for index in flips:
         gm = min(gm, abs(20 * np.log10(mag[index])))
     return crossover, pm, gm
+
+
+# A clamp rewrites the filter history, and with it the integrator, so one wrong sample that
+# reaches DMIN or DMAX at one driving phase can leave the duty thousands of counts off its
+# operating point and the rail in OV.
+def kick_headroom(b_int, a_int):
+    """Largest one-sample error in codes at N = 1 whose response stays inside the clamps."""
+    impulse = np.zeros(200)
+    impulse[0] = normalization(1) / 4096.0
+    response = signal.lfilter(b_int / B_SCALE * 65536, np.concatenate(([1.0], -a_int / A_SCALE)), impulse)
+    duty = VOUT / VIN * 65536
+    up = (DUTY_MAX - duty) / max(np.max(response), 1e-9)
+    down = (duty - DUTY_MIN) / max(-np.min(response), 1e-9)
+    return min(up, down)
 
 
 PLANT_STEPS = {}
@@ -465,13 +489,14 @@ def closed_loop(b_int, a_int, samples, frequency, phases, load, start_code=TARGE
                 state = state + np.array([VIN * pulse / 2 / CLOCK / L_PHASE, 0.0])
 
     times = np.array([time for time, _ in trace])
-    deviation = np.abs(np.array([error for _, error in trace]))
+    errors = np.array([error for _, error in trace])
+    deviation = np.abs(errors)
     moved = times >= change
     outside = np.where(moved & (deviation > 0.01 * VOUT))[0]
     settle = 0.0 if len(outside) == 0 else max(times[outside[-1]] - change - ramp, 0) / CLOCK
     if len(outside) and outside[-1] == len(times) - 1:
         settle = np.inf
-    return np.max(deviation[moved]), settle
+    return max(np.max(errors[moved]), 0.0), max(-np.min(errors[moved]), 0.0), settle
 
 
 class Result:
@@ -489,6 +514,7 @@ class Result:
         self.settle = None
         self.lag = None
         self.slew_settle = None
+        self.release = None
 
     def worst_pm(self):
         if not self.stable:
@@ -521,10 +547,13 @@ def analyse(b_int, a_int, samples, frequency, normalized=True, steps=False, dela
                 result.delay_pm = None
         if steps:
             rating = PHASE_RATING * phases
-            result.peak, result.settle = closed_loop(b_int, a_int, samples, frequency, phases, (0.25 * rating, rating))
-            result.lag, result.slew_settle = closed_loop(
+            high, low, result.settle = closed_loop(b_int, a_int, samples, frequency, phases, (0.25 * rating, rating))
+            result.peak = max(high, low)
+            high, low, result.slew_settle = closed_loop(
                 b_int, a_int, samples, frequency, phases, (0.25 * rating, 0.25 * rating), SLEW_FROM, SLEW_RATE
             )
+            result.lag = max(high, low)
+            result.release, _, _ = closed_loop(b_int, a_int, samples, frequency, phases, (0.75 * rating, 0.05 * rating))
         results.append(result)
     return results
 
@@ -613,30 +642,35 @@ def print_margins(title, samples, frequency, results):
     print(title)
     print(
         f"{'S':>2} {'fsw':5} {'N':>2} {'G(N)':>6} {'fc kHz':>7} {'PM deg':>7} {'delay PM':>8} "
-        f"{'GM dB':>6} {'exact GM':>8} {'step mV':>7} {'settle us':>9} {'slew mV':>7} {'settle us':>9}"
+        f"{'GM dB':>6} {'exact GM':>8} {'step mV':>7} {'settle us':>9} {'slew mV':>7} {'settle us':>9} "
+        f"{'release mV':>10}"
     )
     for r in results:
         settle = None if r.settle is None else r.settle * 1e6
         peak = None if r.peak is None else r.peak * 1e3
         slew_settle = None if r.slew_settle is None else r.slew_settle * 1e6
         lag = None if r.lag is None else r.lag * 1e3
+        release = None if r.release is None else r.release * 1e3
         print(
             f"{samples:2d} {frequency:5} {r.phases:2d} {r.gain:6d} {r.crossover / 1e3:7.1f} {figure(r.pm):>7} "
             f"{('' if r.delay_found else '>') + figure(r.delay_pm):>8} {figure(r.gm):>6} {figure(r.exact_gm):>8} {figure(peak, 0):>7} "
-            f"{figure(settle, 0):>9} {figure(lag, 0):>7} {figure(slew_settle, 0):>9}"
+            f"{figure(settle, 0):>9} {figure(lag, 0):>7} {figure(slew_settle, 0):>9} {figure(release, 0):>10}"
         )
     print()
 
 
 def print_summary(title, rows):
     print(title)
-    print(f"{'set':18} {'S':>2} {'fsw':5} {'fc kHz':>9} {'PM deg':>8} {'GM dB':>8} {'misses':>6}")
-    for name, samples, frequency, results in rows:
+    print(
+        f"{'set':18} {'S':>2} {'fsw':5} {'fc kHz':>9} {'PM deg':>8} {'GM dB':>8} {'misses':>6} "
+        f"{'kick codes':>10}"
+    )
+    for name, samples, frequency, results, headroom in rows:
         pm, gm, low, high = worst(results)
         misses = sum(not r.passes() for r in results)
         print(
             f"{name:18} {samples:2d} {frequency:5} {low / 1e3:4.0f}-{high / 1e3:<4.0f} {figure(pm):>8} "
-            f"{figure(gm):>8} {misses:6d}"
+            f"{figure(gm):>8} {misses:6d} {figure(headroom, 0):>10}"
         )
     print()
 
@@ -669,11 +703,11 @@ def main():
         results = analyse(b_int, a_int, samples, frequency, steps=True)
         print_margins(f"{name}, error normalized", samples, frequency, results)
         failed |= not all(r.passes() for r in results)
-        rows.append((name, samples, frequency, results))
+        rows.append((name, samples, frequency, results, kick_headroom(b_int, a_int)))
         texts[name + ".txt"] = set_file(samples, frequency, b_int, a_int, results)
         if args.compare:
             plain = analyse(b_int, a_int, samples, frequency, normalized=False, delay=False)
-            plain_rows.append((name + " raw", samples, frequency, plain))
+            plain_rows.append((name + " raw", samples, frequency, plain, None))
 
     if args.compare:
         b_int, a_int = default_set()
@@ -681,16 +715,16 @@ def main():
             for normalized in (False, True):
                 label = "coef_default" + ("" if normalized else " raw")
                 results = analyse(b_int, a_int, samples, frequency, normalized=normalized, delay=False)
-                plain_rows.append((label, samples, frequency, results))
+                plain_rows.append((label, samples, frequency, results, None))
 
     print_summary("Worst case per set, error normalized", rows)
     if args.compare:
         print_summary("Without normalization (raw) and the recorded-sequence set, no delay margin", plain_rows)
 
-    pm = min(worst(results)[0] for _, _, _, results in rows)
-    gm = min(worst(results)[1] for _, _, _, results in rows)
-    settle = max(r.settle for _, _, _, results in rows for r in results)
-    slew_settle = max(r.slew_settle for _, _, _, results in rows for r in results)
+    pm = min(worst(row[3])[0] for row in rows)
+    gm = min(worst(row[3])[1] for row in rows)
+    settle = max(r.settle for row in rows for r in row[3])
+    slew_settle = max(r.slew_settle for row in rows for r in row[3])
     print(
         f"Worst case: phase margin {figure(pm)} deg, gain margin {figure(gm)} dB, within 1% "
         f"{figure(settle * 1e6, 0)} us after a 25% to 100% step and {figure(slew_settle * 1e6, 0)} us after "
