@@ -213,33 +213,59 @@ module nvr_tb
     return ((word >> 28) & 1) != 0 ? (word >> 16) & 32'hFFF : 0;
   endfunction
 
+  function automatic int period_field(input int word);
+    return word & 32'h7FF;
+  endfunction
+
+  function automatic int dead_field(input int timing);
+    return (timing >> 16) & 32'h3F;
+  endfunction
+
+  function automatic int min_on_field(input int timing);
+    return timing & 32'hFF;
+  endfunction
+
+  function automatic int min_off_field(input int timing);
+    return (timing >> 8) & 32'hFF;
+  endfunction
+
+  function automatic int skip_field(input int timing);
+    return (timing >> 24) & 32'hFF;
+  endfunction
+
+  function automatic int wake_cycles(input int control);
+    return ((control >> 16) & 32'hFF) * 16;
+  endfunction
+
+  function automatic int lower(input int a, input int b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic int higher(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
+
+  // While a commit is open either copy may be in force, so each limit takes the looser of the two
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      int period;
-      int dead;
-      period = active[r][RREG_PERIOD/4] & 32'h7FF;
-      dead = (active[r][RREG_PWM_TIMING/4] >> 16) & 32'h3F;
-      mon_period_max[r] = period;
-      mon_min_on[r] = active[r][RREG_PWM_TIMING/4] & 32'hFF;
-      mon_min_off[r] = (active[r][RREG_PWM_TIMING/4] >> 8) & 32'hFF;
-      mon_skip[r] = (active[r][RREG_PWM_TIMING/4] >> 24) & 32'hFF;
+      mon_period_min[r] = period_field(active[r][RREG_PERIOD/4]);
+      mon_period_max[r] = mon_period_min[r];
+      mon_dead[r] = dead_field(active[r][RREG_PWM_TIMING/4]);
+      mon_min_on[r] = min_on_field(active[r][RREG_PWM_TIMING/4]);
+      mon_min_off[r] = min_off_field(active[r][RREG_PWM_TIMING/4]);
+      mon_skip[r] = skip_field(active[r][RREG_PWM_TIMING/4]);
       mon_trim_bound[r] = share_bound(active[r][RREG_SHARE/4]);
-      mon_wake[r] = ((active[r][RREG_PHASE_CTRL/4] >> 16) & 32'hFF) * 16;
+      mon_wake[r] = wake_cycles(active[r][RREG_PHASE_CTRL/4]);
       if (commit_open[r]) begin
-        int timing;
-        timing = requested[r][RREG_PWM_TIMING/4];
-        if ((requested[r][RREG_PERIOD/4] & 32'h7FF) < period) period = requested[r][RREG_PERIOD/4] & 32'h7FF;
-        if (((timing >> 16) & 32'h3F) < dead) dead = (timing >> 16) & 32'h3F;
-        if ((requested[r][RREG_PERIOD/4] & 32'h7FF) > mon_period_max[r]) mon_period_max[r] = requested[r][RREG_PERIOD/4] & 32'h7FF;
-        if ((timing & 32'hFF) < mon_min_on[r]) mon_min_on[r] = timing & 32'hFF;
-        if (((timing >> 8) & 32'hFF) > mon_min_off[r]) mon_min_off[r] = (timing >> 8) & 32'hFF;
-        if (((timing >> 24) & 32'hFF) > mon_skip[r]) mon_skip[r] = (timing >> 24) & 32'hFF;
-        if (share_bound(requested[r][RREG_SHARE/4]) > mon_trim_bound[r]) mon_trim_bound[r] = share_bound(requested[r][RREG_SHARE/4]);
-        if (((requested[r][RREG_PHASE_CTRL/4] >> 16) & 32'hFF) * 16 > mon_wake[r])
-          mon_wake[r] = ((requested[r][RREG_PHASE_CTRL/4] >> 16) & 32'hFF) * 16;
+        mon_period_min[r] = lower(mon_period_min[r], period_field(requested[r][RREG_PERIOD/4]));
+        mon_period_max[r] = higher(mon_period_max[r], period_field(requested[r][RREG_PERIOD/4]));
+        mon_dead[r] = lower(mon_dead[r], dead_field(requested[r][RREG_PWM_TIMING/4]));
+        mon_min_on[r] = lower(mon_min_on[r], min_on_field(requested[r][RREG_PWM_TIMING/4]));
+        mon_min_off[r] = higher(mon_min_off[r], min_off_field(requested[r][RREG_PWM_TIMING/4]));
+        mon_skip[r] = higher(mon_skip[r], skip_field(requested[r][RREG_PWM_TIMING/4]));
+        mon_trim_bound[r] = higher(mon_trim_bound[r], share_bound(requested[r][RREG_SHARE/4]));
+        mon_wake[r] = higher(mon_wake[r], wake_cycles(requested[r][RREG_PHASE_CTRL/4]));
       end
-      mon_period_min[r] = period;
-      mon_dead[r] = dead;
     end
   end
 

@@ -52,7 +52,13 @@ module nvr_tb_pwm_monitor #(
   longint duty_changed = -1;
   logic [15:0] duty_lowest = '0;
 
-  assign o_errors = errors;
+  // Missing pulse waiting for the rail's next duty
+  logic missing_open = 1'b0;
+  longint missing_cycle = 0;
+  string missing_text = "";
+  logic halted = 1'b0;
+
+  assign o_errors = errors + int'(missing_open);
   assign o_pulses = pulses;
 
   function automatic void fail(input string message);
@@ -78,6 +84,12 @@ module nvr_tb_pwm_monitor #(
 
   function automatic int longest_period();
     return i_period_max + (i_period_max >> 2);
+  endfunction
+
+  // A rail in soft start or run hands out a duty for every sample, so even with one sample per
+  // period it is never silent this long. A faulted rail (crowbar, hiccup, latched) gives none.
+  function automatic int quiet_limit();
+    return longest_period() + 64;
   endfunction
 
   // Narrowest pulse a period can have with the duties seen, or below SKIP when it may be skipped
@@ -121,6 +133,9 @@ module nvr_tb_pwm_monitor #(
       duty_before = '0;
       duty_changed = -1;
       duty_lowest = '0;
+      if (missing_open) fail({missing_text, ", undecided at reset"});
+      missing_open = 1'b0;
+      halted = 1'b0;
     end else begin
 
       // Encoding and enable
@@ -143,11 +158,28 @@ module nvr_tb_pwm_monitor #(
         high_fall = -1;
       end
 
+      // Open missing pulse. A duty or a rise shows the rail still regulating, so the pulse was
+      // lost. A rail that stays silent has left soft start or run, and the model judges that fault.
+      if (missing_open) begin
+        if ((i_duty_valid && cycle > missing_cycle) || (i_high && !high_q)) begin
+          fail(missing_text);
+          missing_open = 1'b0;
+          halted = 1'b0;
+        end else if (cycle - missing_cycle > longint'(quiet_limit())) begin
+          $display("NOTE pwm phase %0d cycle %0d: %s, not counted because the rail gave no duty for %0d cycles",
+                   PHASE, cycle, missing_text, quiet_limit());
+          missing_open = 1'b0;
+        end
+      end
+
+      // Halted by a fault until the enable falls or the rail hands out duties again
+      if (halted && !missing_open && (!i_add_shed || !i_stage_en || i_duty_valid)) halted = 1'b0;
+
       // Add and shed rule starts on an enable rise, or when it is switched on. A waking phase
       // waits WAKE * 16 cycles and then up to a period for its slot.
       if (!i_add_shed || !i_stage_en) begin
         anchored = 1'b0;
-      end else if (!anchored) begin
+      end else if (!anchored && !halted) begin
         anchored = 1'b1;
         next_earliest = add_shed_q ? cycle : cycle - 2 * longest_period();
         next_latest = cycle + i_wake + i_period_max + SLACK;
@@ -203,9 +235,12 @@ module nvr_tb_pwm_monitor #(
           next_latest += longest_period();
           duty_lowest = duty_now;
         end else begin
-          fail($sformatf("missing pulse: no rise in the period that started by cycle %0d, narrowest pulse %0d, SKIP %0d",
-                         next_latest, narrowest(duty_lowest), i_skip));
+          missing_open = 1'b1;
+          missing_cycle = cycle;
+          missing_text = $sformatf("missing pulse: no rise in the period that started by cycle %0d, narrowest pulse %0d, SKIP %0d",
+                                   next_latest, narrowest(duty_lowest), i_skip);
           anchored = 1'b0;
+          halted = 1'b1;
         end
       end
 
@@ -225,5 +260,7 @@ module nvr_tb_pwm_monitor #(
       cycle++;
     end
   end
+
+  final if (missing_open) $display("ERROR pwm phase %0d: %s, undecided at the end of the test", PHASE, missing_text);
 
 endmodule

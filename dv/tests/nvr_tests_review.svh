@@ -86,6 +86,45 @@ task automatic expect_isolated(input int phase, input logic expected, input stri
           $sformatf("%s: phase %0d isolated with cause %0d", where, phase, data[7:4]));
 endtask
 
+// Plant current of rail 0 over the port-grid periods, and its value at the first enable rise of a
+// phase above PHASE_MIN. The sized add counts the rail current of the boundary that decides it, a
+// sum of period averages, so the two periods before that boundary bound it.
+logic watch_add = 1'b0;
+real add_period_sum = 0.0;
+int add_period_cycles = 0;
+real add_period_mean = 0.0;
+real add_period_mean_before = 0.0;
+real add_low = 0.0;
+real add_high = 0.0;
+longint add_rise = -1;
+logic [NUM_PHASES-1:0] add_enable_q = '0;
+
+always @(posedge clk) begin
+  if (!rst_n || !watch_add) begin
+    add_period_sum = 0.0;
+    add_period_cycles = 0;
+    add_rise = -1;
+  end else begin
+    real total;
+    total = 0.0;
+    for (int p = 0; p < NUM_PHASES; p++) total += u_plant.current[p];
+    if (grid_boundary[0] && add_period_cycles > 0) begin
+      add_period_mean_before = add_period_mean;
+      add_period_mean = add_period_sum / real'(add_period_cycles);
+      add_period_sum = 0.0;
+      add_period_cycles = 0;
+    end
+    add_period_sum += total;
+    add_period_cycles++;
+    if (add_rise < 0 && (stage_en & ~add_enable_q & ~lowest_phases(3)) != '0) begin
+      add_rise = u_trace.cycle;
+      add_low = add_period_mean < add_period_mean_before ? add_period_mean : add_period_mean_before;
+      add_high = add_period_mean > add_period_mean_before ? add_period_mean : add_period_mean_before;
+    end
+  end
+  add_enable_q <= stage_en;
+end
+
 // Shed from twelve phases to three at light load, then a load step while the add debounce runs.
 // The grid must keep twelve requests per period all along.
 task automatic test_shed_12_to_3_then_load_step();
@@ -95,8 +134,12 @@ task automatic test_shed_12_to_3_then_load_step();
   localparam real HEAVY_AMPS = 140.0;
   localparam int DEBOUNCE = 8;
   localparam int PERIOD = 600;
+  // Margin on the plant current for the current ADC codes and the staggered period averages
+  localparam real MARGIN = 3.0;
   int waited;
   int count;
+  int fewest;
+  int most;
 
   apply_reset();
   setup_phases();
@@ -131,12 +174,22 @@ task automatic test_shed_12_to_3_then_load_step();
   expect_count(0, 3, "after shedding at light load");
   $display("shed 12 to 3 in %0d cycles", waited);
 
-  // Load step while the rail runs on three phases
+  // Load step while the rail runs on three phases. The add is decided on the rail current of its
+  // boundary, which is still above the load while the output recovers.
+  watch_add = 1'b1;
   u_plant.set_load(0, HEAVY_AMPS, 0.0);
   cycles((DEBOUNCE / 2) * PERIOD);
   expect_count(0, 3, "inside the add debounce");
   cycles(150000);
-  expect_count(0, 5, $sformatf("load %0.0f A", HEAVY_AMPS));
+  check(add_rise >= 0, "no phase added after the load step");
+  fewest = sized_count(add_low - MARGIN, ADD_AMPS, 12);
+  most = sized_count(add_high + MARGIN, ADD_AMPS, 12);
+  read_active_count(0, count);
+  check(count >= fewest && count <= most,
+        $sformatf("%0d phases at %0.0f A, expected %0d to %0d for a plant current of %0.1f to %0.1f A at the deciding boundary",
+                  count, HEAVY_AMPS, fewest, most, add_low, add_high));
+  $display("sized add at cycle %0d: plant current %0.1f to %0.1f A, %0d phases", add_rise, add_low, add_high, count);
+  watch_add = 1'b0;
   expect_state(0, RAIL_RUN, PROT_NORMAL, "after the load step");
   $display("rail 0 between %0.4f and %0.4f V", vout_min[0], vout_max[0]);
   window_off(0);
