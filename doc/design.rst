@@ -62,9 +62,10 @@ Step                                                Unit       Cycles
 ==================================================  =========  ======
 register sample                                     sense      1
 offset subtract, gain trim (two-stage multiply)     sense      3
-error against slewed target less droop              comp       1
+error against slewed target less droop, registered  comp       1
+normalization by the driving count                  comp       2
 wait for own MAC slot                               comp       0 or 1
-b0 times e[n] in the four-stage multiplier          comp       4
+b0 times e'[n], issue register and four stages      comp       5
 register product                                    comp       1
 add partial sum, saturate                           comp       1
 history clamp, boost, duty clamp                    comp       2
@@ -72,8 +73,9 @@ duty times period to on-time, trace out             comp       2
 per-phase trim add, clamp, compare load             dpwm       2
 ==================================================  =========  ======
 
-This is 15 to 16 cycles to the trace and about 18 to the compare registers, against the bound of
-40. A sample held behind a busy rail waits at most 14 cycles and reaches the trace within 30.
+This is 18 or 19 cycles to the trace and about 21 to the compare registers, against the bound of
+40. A sample held behind a busy rail waits at most 16 cycles and reaches the trace within 34
+cycles of its strobe.
 
 MAC slot plan
 -------------
@@ -83,7 +85,7 @@ cycles and rail 1 the odd ones, whether the other rail is running or not. An upd
 issues seven products in its own slots: ``b0 e[n]`` first, so the output is known after the
 multiplier latency, then the six terms of the next partial sum in the order of the interface
 specification, with ``a1 y[n]`` last because it waits for the clamped output. The next partial is
-complete about 19 cycles after the sample enters the compensator. Nothing of one rail ever waits
+complete 22 or 23 cycles after the sample enters the compensator. Nothing of one rail ever waits
 for the other.
 
 Rail isolation
@@ -205,8 +207,8 @@ start before the output has been measured.
 
 ``o_soft_rising`` tells the modulators not to sink current while the ramp rises. It is high in
 soft start while ``waiting`` is set (except in the hand-over cycle) and while the integer part of
-the target, bypassed or not, is below the committed target. It is a decode of flops, so it can be
-sampled at any period start.
+the target, bypassed or not, is below the committed target, unless ``released_r`` is set. It can
+be sampled at any period start.
 
 A plain step-then-compare would put a 28-bit compare in series with the 28-bit adder. We avoid
 that by deciding whether a step reaches the goal from the carry of the 16-bit fraction add and
@@ -215,6 +217,25 @@ its next value has to be known when a commit changes the goal in the same edge. 
 handled by checking whether the step lands exactly on the new goal (fraction sum zero and integer
 equal). An assertion and the formal harness check that ``o_slew_done`` always equals the
 comparison of the register with the committed target.
+
+Release of the hold-off
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Under load the hold-off leaves each phase on its body diode between pulses, which costs about
+0.7 V. With ``DMAX`` at 5.5% and 20 A from 0 V that kept the output near 0 V until UV tripped in
+run. A start from a discharged output has nothing to protect, so ``released_r`` is set by any
+sample the compensator takes in soft start (``taken``, the load condition without ``waiting``)
+at or below ``SOFT_DISCHARGED`` (64 codes), and it clears whenever the next state is not soft start.
+``o_soft_rising`` is low while it is set. With the release the clamped start holds about 0.66 V
+and enters run above its UV.
+
+Two other rules were built on a copy and dropped. Judging the lag behind the ramp cannot work,
+because a zero-history soft start lags by 140 to 220 codes even with no load. Releasing a
+pre-charge once three samples in a row read more than 16 codes below the first one, with the ramp
+slowed to a quarter while it lagged, made the hiccup restart under 20 A worse: the synchronous
+periods with a small duty pulled the output down to 1382 codes, and it entered run at 1432 codes
+against 1448 without the release. That case needs a duty near ``Vout / Vin`` at the restart,
+which the hold-off cannot give.
 
 Telemetry
 ~~~~~~~~~
@@ -462,11 +483,11 @@ Update schedule
 ~~~~~~~~~~~~~~~
 
 An update starts in the cycle its sample is handed over (``vsample_valid``) if the rail is free,
-or in the first free cycle if the sample was held. The error is first scaled by its gain in two
+or in the first free cycle if the sample was held. The error is first scaled by its gain in three
 stages (see `Error normalization`_), so the first product, ``b0 e'[n]``, issues in the first own
-slot at or after the start plus two, which is two or three cycles after the start. We call that
-cycle ``I``. The remaining six products issue every other cycle in the order of the partial sum,
-so each one lands in an own slot.
+slot at or after the start plus three, which is three cycles after a start in the other rail's
+cycle and four after one in an own cycle. We call that cycle ``I``. The remaining six products
+issue every other cycle in the order of the partial sum, so each one lands in an own slot.
 
 ======  ==========  =============  ========  ==================================
 Issue   Product     Operand        Returns   Used for
@@ -501,9 +522,11 @@ start and is ready well before ``I + 9``. Boost larger than ``2^17 - 1`` in magn
 at a duty limit, so it is saturated there to keep the duty adder short.
 
 For example, rail 1 owns the odd cycles. A sample handed over in cycle 100 starts at once, its
-``e'`` is registered at the end of cycle 101, and ``b0`` issues in cycle 103. Its duty is traced in
+``e'`` is registered at the end of cycle 102, and ``b0`` issues in cycle 103. Its duty is traced in
 cycle 114, which is 18 cycles after ``i_vadc_valid`` in cycle 96. The next partial sum is
-complete in cycle 122.
+complete in cycle 122. Had it been handed over in cycle 101, an own cycle, ``e'`` would be ready
+in cycle 104 but ``b0`` would wait for cycle 105, and the duty would be traced in cycle 116, 19
+cycles after its strobe.
 
 Bounds
 ~~~~~~
@@ -515,17 +538,20 @@ is registered at ``I + 22``, three cycles after the partial is complete.
 ============================================  ==========
 Interval                                      Cycles
 ============================================  ==========
-start to last issue                           14 or 15
-start to duty trace                           13 or 14
-start to complete partial                     21 or 22
-hand-over to duty trace, sample not held      13 or 14
+start to last issue                           15 or 16
+start to duty trace                           14 or 15
+start to complete partial                     22 or 23
+hand-over to duty trace, sample not held      14 or 15
 hand-over to duty trace, held sample          at most 30
-``i_vadc_valid`` to duty trace, not held      17 or 18
+``i_vadc_valid`` to duty trace, not held      18 or 19
 ``i_vadc_valid`` to duty trace, held          at most 34
 ============================================  ==========
 
-The held bound is reached by a sample that arrives in the same cycle as a held sample starts,
-which then waits through one whole update.
+The first number of each pair belongs to a start in the other rail's cycle and the second to a
+start in an own cycle. A held sample always starts in the other rail's cycle, because the rail
+becomes free in the cycle after its last issue, which is an own cycle. The held bound is reached
+by a sample that arrives in the same cycle as a held sample starts, or in the cycle after an
+update starts in an own cycle, and then waits through one whole update.
 
 Sample hold
 ~~~~~~~~~~~
@@ -559,16 +585,20 @@ Error normalization
 ``nvr_phase`` reports each rail's driving count ``Nd`` (``drive_count``, active and shedding
 phases) from a register. In the hand-over cycle the gain ``G(Nd)`` is read from the constant table
 and latched with the sample, like the limits, so a held sample keeps the count of its own
-hand-over. At the update start ``nvr_comp_gain`` multiplies the 16-bit error by the 16-bit gain
-(Q4.12, 49152 at ``Nd = 1``) as two 16 by 8 bit partial products, registered at the end of the
-start cycle. The next cycle adds them with the rounding constant, shifts, saturates to 16 bits and
-registers ``e'``, which is ready two cycles after the start. The register holds ``e'`` for the
+hand-over. At the update start ``nvr_comp_gain`` only registers the 16-bit error and its 16-bit
+gain (Q4.12, 49152 at ``Nd = 1``). The next cycle forms four 16 by 4 bit partial products, and the
+cycle after adds them with the rounding constant, shifts, saturates to 16 bits and registers
+``e'``, which is ready three cycles after the start. The register holds ``e'`` for the
 ``b0`` and ``b1`` issues of the update and shifts it into the error history when ``a1 y[n]``
 issues. The raw error stays in the sample for boost and the error report.
 
 We multiply after the start rather than at the hand-over, so one multiplier per rail serves fresh
-and held samples alike and a replaced sample costs nothing. This is what adds the two cycles to
-every bound. The multiplier is per rail, so the rails still share only the MAC.
+and held samples alike and a replaced sample costs nothing. The error of a fresh sample is formed
+from the sense input in the start cycle, after the error subtract, its saturation and the hold
+mux, and a multiply behind that does not fit the period at the slow corner. That is why the first
+stage only registers the operands. The three stages add three cycles ahead of the ``b0`` issue,
+and the slot rounding makes that three or four. The multiplier is per rail, so the rails still
+share only the MAC.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
@@ -625,8 +655,8 @@ counting, and one bank per output.
 ``dv/formal/nvr_comp.sby`` (two rails) and ``dv/formal/nvr_comp_small.sby`` (one rail) prove with
 ``abc pdr``, unbounded, that every MAC request comes from the rail owning the slot, that a rail's
 products issue only in its own parity and return to it exactly five cycles later, and that an
-update started in cycle ``t`` has issued all seven products by ``t + 15`` and traced its duty by
-``t + 14``, unless the rail stops accepting samples. The driving count is free as well. All data
+update started in cycle ``t`` has issued all seven products by ``t + 16`` and traced its duty by
+``t + 15``, unless the rail stops accepting samples. The driving count is free as well. All data
 inputs, coefficients and settings are free in the harness.
 
 Phase management
@@ -760,6 +790,7 @@ for ``N`` and one for ``S``. The slot rank and the slot times step product add t
 Output                      Follows its inputs after
 ==========================  ===========================================================
 ``phase_state``             1 cycle after ``isolated``, ``rail_state``, ``shed_done``
+``phase_state_nxt``         same cycle as its inputs (the update itself)
 ``active_count``            same cycle as ``phase_state``
 ``no_phase``                same cycle as ``phase_state``
 ``drive_count``             1 cycle after ``phase_state``
@@ -955,14 +986,25 @@ look into the next one. With the reset settings (``MIN_OFF = 16``, ``DEAD = 8``)
 Skipping and diode emulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A width below ``SKIP`` (or a width of zero) skips the period. The low side stays on through a
-skipped period, or with ``DIODE_EMU`` set it turns off in the second cycle of the period, when
-the new width is known, and stays off until a pulse is released. A newly started phase, and a
-phase that has just resumed after a rail fault, keeps the low side off until its first pulse, so
-a phase never sinks current before it has sourced any.
+A width below ``SKIP`` (or a width of zero) skips the period. The skip flag is computed with the
+width in stage two but is only loaded in the cycle before a period's first count, together with
+the next period's index and limit, and then held. A duty that rises in a skipped period therefore
+waits for the next period start, and one that falls below ``SKIP`` after the start keeps the
+pulse at ``MIN_ON`` or more. Two cases decide again in mid-period. A period that takes a new ``P``
+keeps following the flag for its first two counts, because its on-time was frozen for the old
+``P`` when it started, and a period moved onto a new ``P`` follows it until arming is allowed. A
+width of zero (only with ``MIN_ON = 0``) still skips at once in mid-period, because the edge
+counters would turn it into a one-count pulse.
+
+The low side stays on through a skipped period, or with ``DIODE_EMU`` set it turns off in the
+second cycle of the period and stays off through it. A newly enabled phase, and a phase that has
+just resumed after a rail fault, keeps the low side off until its first pulse, so a phase never
+sinks current before it has sourced any. The flag behind this (``pulsed``) needs the phase to
+drive and its enable to stay high, so it restarts with every enable.
 
 A rising soft start sinks nothing at all. ``nvr_ctrl`` gives each rail the level ``soft_rising``,
-high while the rail is in soft start and its slewed target is below the committed target. The
+high while the rail is in soft start, its slewed target is below the committed target and its low
+side has not been released (see `Release of the hold-off`_). The
 modulator latches it in ``soft_period`` at every period start, in the same cycle as it decides
 whether the period drives, and a soft period holds the low side off through the same path as
 diode emulation. The latch is bypassed in the start cycle itself, so the low side is already off
@@ -993,7 +1035,21 @@ For example, when phase 3 of four is shed at ``P = 600`` and the offsets move fr
 
 A shedding phase finishes the period it is in, pulse included, then drops its enable and
 pulses ``shed_done`` in the cycle it goes off. It does not raise ``phase_start`` for a period
-that does not follow.
+that does not follow. The last count of a shed period drives nothing, so a phase that is taken
+back in that very cycle keeps its enable but releases no rise there.
+
+The stage enable register is loaded from ``phase_state_nxt``, the state that ``nvr_phase`` is
+about to register, rather than from ``phase_state``. The enable therefore changes in the same
+cycle as the state it belongs to, and an isolated phase and the phase that the restore rule wakes
+in its place switch their enables in the same cycle. With the registered state the replacement
+came one cycle late and the rail had no enabled phase for that cycle. The cost is timing, because
+the path from ``isolated`` through the rank counts of ``nvr_phase_rail`` no longer ends at the
+state register. To keep the extension short, only the enable register, an AND in front of the two
+PWM registers and the ``pulsed`` flag see ``phase_state_nxt``, while the edge logic is gated by
+the same rule applied to ``phase_state``. The two rules differ only for state pairs that
+``nvr_phase`` never produces, and then the AND keeps the PWM off with the enable. Mapped to generic
+gates by Yosys and abc, the modulator adds 8 gate levels after ``phase_state_nxt``, which itself
+sits 43 levels behind the ``nvr_phase`` registers. This path has not been timed in synthesis yet.
 
 Change of period
 ~~~~~~~~~~~~~~~~
@@ -1058,11 +1114,13 @@ Verification
 ~~~~~~~~~~~~
 
 The modules carry concurrent assertions for shoot-through, dead time both ways, minimum on and off
-times, isolation, the enable rule, one rise per period, no low side in a soft period and the
-crowbar enable rule. The formal
-harness (``dv/formal/nvr_dpwm.sby``) proves shoot-through, dead time, minimum on and off times,
-the enable rule and isolation with ``abc pdr`` at one rail and two phases, with every input free,
-the settings included. The proof is unbounded and takes 8 to 13 minutes on one core.
+times, isolation, the enable rule, one rise per period, no low side in a soft period, no low side
+before the first pulse after the enable rises (``a_low_after_pulse``) and the crowbar enable rule.
+The formal harness (``dv/formal/nvr_dpwm.sby``) proves shoot-through, dead time, minimum on and
+off times, the enable rule, isolation and the first-pulse rule with ``abc pdr`` at one rail and two
+phases, with every input free, the settings and both phase-state inputs included. Because the two
+state inputs are free, the harness counts a pulse as forced off when the next state leaves the
+active and shedding states, which is where the enable now cuts it. The proofs are unbounded.
 
 Protection
 ----------
@@ -1303,6 +1361,7 @@ active_bank, swap_done      comp         bank status
 overrun_count               comp         replaced samples
 share_trim                  share        per-phase trim, 8.4 counts
 phase_state                 phase        off, waking, active, shedding or isolated
+phase_state_nxt             phase        not registered, the state ``phase_state`` takes at the next edge
 phase_offset                phase        the phase's slot offset for the present N and P
 active_count                phase        N, waking and active phases of the rail
 assigned_count              phase        S

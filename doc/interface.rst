@@ -133,10 +133,25 @@ o_pwm_high    o_pwm_low    Stage state
 1             1            never driven
 ============  ===========  =====================================
 
-``o_stage_en[p]`` is high while the phase is waking, active, shedding, or held low by a crowbar
-after having been enabled. The PWM outputs are off whenever ``o_stage_en[p]`` is low.
-``i_stage_fault[p]`` is synchronized by two flops, so a fault flag acts at most 4 cycles after
-it rises (see `Phase isolation`_).
+``o_stage_en[p]`` follows the phase state of the same cycle (the state that a ``PH_STATUS`` read
+returns when its first access cycle is that cycle). It is high while the phase is waking, active
+or shedding and low otherwise, with two exceptions. A shedding phase drops its enable in the cycle
+after the last count of its last period, one cycle before its state reads off, and in the OV
+crowbar every phase keeps the enable it had (see `Output priority`_). The PWM outputs are off
+whenever ``o_stage_en[p]`` is low. ``i_stage_fault[p]`` is synchronized by two flops, so a fault
+flag acts at most 4 cycles after it rises (see `Phase isolation`_).
+
+An isolation and the add that replaces the phase are one update (see `Isolation and limits`_), so
+the isolated phase's enable falls in the same cycle as the enable of its replacement rises. A rail
+in soft start or run with protection normal therefore has at least one enabled phase in every
+cycle from the second cycle of its soft start on, as long as it has a healthy assigned phase. For
+example, with ``PHASE_MAX = 1``, phase 0 active and phases 1 to 3 unused, a stage fault of phase 0
+gives phase 0 the state isolated and phase 1 the state waking in the same cycle, and in that cycle
+``o_stage_en[0]`` falls and ``o_stage_en[1]`` rises.
+
+After ``o_stage_en[p]`` rises, ``o_pwm_low[p]`` stays low until ``o_pwm_high[p]`` has been high,
+so a phase never sinks current before it has sourced any. Only the OV crowbar drives the low side
+earlier.
 
 Duty trace
 ~~~~~~~~~~
@@ -147,9 +162,9 @@ latency is counted from the cycle of ``i_vadc_valid[r]`` to the cycle of the mat
 ``o_duty_valid[r]`` and is never more than 40 cycles. Duties of one rail come out in the order of
 their samples.
 
-The duty of a sample is traced 13 cycles after its update starts in one of the rail's own cycles
+The duty of a sample is traced 15 cycles after its update starts in one of the rail's own cycles
 and 14 cycles after one that starts in another cycle (see `Sample hold`_). A sample that is not
-held is therefore traced 17 or 18 cycles after its ``i_vadc_valid``, and a held one at most 34
+held is therefore traced 18 or 19 cycles after its ``i_vadc_valid``, and a held one at most 34
 cycles after it.
 
 Number formats
@@ -273,7 +288,7 @@ Sample hold
 An update starts in the cycle its trimmed sample is handed over (4 cycles after
 ``i_vadc_valid``) if the rail is free, and otherwise in the first cycle the rail is free again.
 Rail ``r`` owns the cycles in which the low bit of ``TIME`` equals ``r``. The rail is busy for the
-14 cycles after an update starts in one of its own cycles and for the 15 cycles after one that
+16 cycles after an update starts in one of its own cycles and for the 15 cycles after one that
 starts in another cycle. A sample that arrives while its rail is busy waits in a one-deep hold register
 and starts as soon as the rail is free, still within the 40-cycle bound. A sample that arrives
 while one is held replaces it. The replaced sample produces no duty and increments the rail's
@@ -305,7 +320,9 @@ rail's on-time ``t`` plus its share trim ``s`` (both with four fraction bits):
 With ``h = L >> 1``, the high side turns on when ``c`` reaches ``h - ceil(w / 2)`` and off when ``c``
 reaches ``h + floor(w / 2)``, so a pulse is exactly ``w`` counts long. A new duty that arrives
 during a period recomputes ``w`` (with the same ``k``) and moves whichever edges are still ahead.
-The share trim and the skip decision are taken at the period start and hold for the period.
+The share trim and the skip decision are taken at the period start and hold for the period. A
+duty that rises during a skipped period therefore releases no pulse before the next period start,
+and a period that started with a pulse keeps it when the duty falls below ``SKIP``.
 Each edge happens at most once per period, so a period has at most one pulse.
 Overcurrent cuts at most one pulse per period and counts at most one event per period. Each raw
 code is compared in its strobe cycle against the phase's state in that cycle.
@@ -325,15 +342,16 @@ whose length differs during re-interleaving, which can come out 1 or 2 counts sh
 
 In a skipped period the phase holds low, or off when the rail's ``DIODE_EMU`` bit is set.
 
-A soft start that ramps up must not discharge an output that is already charged, so it never turns
-a low side on. A period is a soft-start period when its rail is rising (see `Slewing`_) in the
-cycle before its first count (``c = 0``). This is the same cycle that decides whether the period
-drives at all, so a period never changes mode in its middle, and a period whose deciding cycle is
-the first one in which the rail is no longer rising is a normal period. In a soft-start period the pulse is
-placed as above, but the phase is off between pulses and through a skipped period, whatever
-``DIODE_EMU`` says. Periods that start in run, or in a soft start that slews the target down after
-a pre-charge above it, are normal, so a ramp down sinks current at the rate ``T`` sets. Dead time
-and the minimum times hold in every period, and the OV crowbar still drives the low side (see
+A soft start that ramps up must not discharge an output that is already charged, so it turns no low
+side on while that charge is there. A period is a soft-start period when its rail is rising (see
+`Slewing`_) in the cycle before its first count (``c = 0``). This is the same cycle that decides
+whether the period drives at all, so a period never changes mode in its middle, and a period whose
+deciding cycle is the first one in which the rail is no longer rising is a normal period. In a
+soft-start period the pulse is placed as above, but the phase is off between pulses and through a
+skipped period, whatever ``DIODE_EMU`` says. Periods that start in run, in a soft start whose low
+side is released (see `Soft-start release`_), or in a soft start that slews the target down after a
+pre-charge above it, are normal, so a ramp down sinks current at the rate ``T`` sets. Dead time and
+the minimum times hold in every period, and the OV crowbar still drives the low side (see
 `Output priority`_).
 
 Interleaving
@@ -415,8 +433,20 @@ first sample. A pre-charge above the target therefore slews down in soft start, 
 the OV code trips OV on the first sample.
 
 The rail is rising in every cycle of soft start before ``h``, and in every cycle of soft start
-from ``h`` on in which ``T`` is below the committed target. The modulators read this level at each
-period start.
+from ``h`` on in which ``T`` is below the committed target, as long as its low side is not
+released. The modulators read this level at each period start.
+
+Soft-start release
+~~~~~~~~~~~~~~~~~~
+
+The low side is held off to keep a charge that is on the output. A soft start that begins
+discharged has none to keep, so it is released and its phases switch as in run. Every sample that
+the compensator takes in soft start is judged in its hand-over cycle ``h_n``. A sample whose
+trimmed code is at or below 64 (32 mV) releases the low side from cycle ``h_n + 1`` to the end of
+that soft start. The release is clear in every cycle outside soft start, so each soft start, a
+hiccup restart included, begins held off. For example, a start from 0 V is released by its first
+sample, while a pre-charge of 30% of 0.8 V with no load is never released and drives no low side
+before run. The ramp itself is not changed by a release.
 
 Commit
 ~~~~~~

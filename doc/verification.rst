@@ -82,7 +82,11 @@ add and shed           on request, per watched phase: no second pulse in a perio
                        the register mirror and the duty port. A missing pulse is allowed only
                        where a duty in force, with the share-trim bound, could put the width
                        below ``SKIP``. A waking phase pulses within ``WAKE * 16`` cycles and one
-                       period of its enable rise
+                       period of its enable rise. A missing pulse counts once the rail hands out
+                       another duty or the phase rises again. If the rail gives no duty for
+                       ``P + P/4 + 64`` cycles it has left soft start or run (crowbar, hiccup or
+                       latch-off), and the pulse is only noted, because the model judges that
+                       fault. A case still open at a reset or at the end of the test fails
 latency, per rail      every duty has its sample at most 40 cycles earlier, in order
 reset                  PWM, enables, requests, duty strobes, IRQ, PREADY and PSLVERR low from
                        the first edge of reset
@@ -105,8 +109,10 @@ that tests use to time their stimulus come from the port grid: the first ``o_vad
 Most tests bring a rail up with a soft start of about 60,000 cycles (``SLEW`` 1748) and UV at
 1300 codes, and wait 40,000 cycles (150,000 in the small build) before they open a tight window.
 The wait prints when the output entered 1% of the target for good. It stays a fixed wait. With
-the sets chosen by ``S`` the large-build tests at 1 MHz printed 25,000 to 39,000 cycles, and at
-400 kHz with twelve phases the output does not get there (see `Default coefficients`_).
+the sets chosen by ``S`` the large-build tests at 1 MHz printed 11,000 to 18,000 cycles with six
+phases and 27,000 to 32,000 with twelve, and the small build 36,000 to 54,000. At 400 kHz with
+twelve phases the output still does not get there within 40,000 cycles, but it is within UV
+when the rail enters run (see `Default coefficients`_).
 
 After a load step, and after the soft start of the pre-bias, shedding and phase-add tests, a
 settling check waits until the plant output has stayed within 1% of the target for 6,000
@@ -324,7 +330,10 @@ Test                               What it checks
 =================================  ================================================================
 shed_12_to_3_then_load_step        a rail sheds from 12 to 3 phases, a load step arrives before the
                                    add debounce ends, the rail stays in its window and keeps 12
-                                   sample requests per period
+                                   sample requests per period. The sized add is judged against the
+                                   plant current of the two periods before its first enable rise
+                                   (plus or minus 3 A), because the deciding boundary falls in the
+                                   recovery, where the inductors carry more than the 140 A load
 sharing_phase_counts               sharing within 3% of rating of the rail mean after 200 periods
                                    with 2, 4, 6 and 12 active phases, ADC intervals 10 and 16
 min_duty_2mhz_no_false_dead        470 periods at 2 MHz near the minimum on-time with the dead-phase
@@ -389,10 +398,10 @@ from its own slewed target and droop. The error is normalized with the driving c
 the model keeps for the rail, and the traced duty must match exactly. The first sample of every
 soft start loads the target and gives an error of zero. ``DMIN``, ``DMAX`` and the boost settings are
 latched with the sample, and output ``n`` uses the bank that was active when sample ``n - 1``
-started its update. The update start follows the sample hold rule exactly (busy for 14 cycles
+started its update. The update start follows the sample hold rule exactly (busy for 16 cycles
 after a start in the rail's own slot and 15 after one in the other slot), so held and replaced
 samples and the ``OVERRUN`` count are predicted without a window, and every duty must be traced
-exactly 13 or 14 cycles after its update start.
+exactly 14 or 15 cycles after its update start.
 
 The rail state and the commits are predicted from the ports. Setting ``EN`` moves an off rail to
 soft start in the cycle after the write, and clearing it turns the rail off in the cycle after the
@@ -430,14 +439,18 @@ period and the average that counts for the rule from the 21st cycle after the pe
 outputs must be low by the specified cycle, the record must reach the fault log, and ``STATUS``
 must show the healthy count. A phase that the model keeps
 must not drop its enable, an added phase must raise it, and a shed phase must drop it within two
-long periods.
+long periods. At the end of every cycle in which an isolated phase drops its enable, a rail in
+soft start or run with protection normal that still has a healthy assigned phase must have at
+least one enable high.
 
 The pulse checks that need exemptions are made here. Outside an isolation, the OV crowbar, a rail
 fault and a pulse cut by overcurrent (a raw code above ``OC_LIMIT`` while the high side is on past
 ``MIN_ON``), every pulse must last at least ``MIN_ON``, every off time between pulses at least
 ``MIN_OFF``, and each change between high and low must take exactly ``DEAD`` cycles. A pulse width
 must lie within the on-times in force during its period, widened by the share trim bound and one
-dither count. The low side must not turn on while a soft start ramps up.
+dither count. The low side must not turn on while a soft start ramps up and has not been
+released. The model takes the release from its own trimmed samples, and it does not judge the
+first low side after a release against the fall before it.
 
 Register reads are checked against the register map. Shadowed registers must read the shadow
 copy, an unaligned or unmapped address must be refused and read zero, and a share trim must read
@@ -460,9 +473,9 @@ stage fault                      outputs low 1 to 5 cycles after the flag rises,
                                  isolation). In that time ``N`` may also read one more than the
                                  model keeps, because another update of the rail may come first.
 current ADC timeout              outputs low 1 to 6 cycles after the silence reaches
-                                 ``IADC_TIMEOUT``, because the model takes the start of a wake
-                                 from the enable edge, which the specification does not tie to
-                                 the phase state
+                                 ``IADC_TIMEOUT``, with the start of a wake taken from the
+                                 enable edge. The window was set before the specification tied
+                                 the enable to the phase state and has not been narrowed since.
 period average timing            an average whose peak was strobed 4 to 21 cycles before a
                                  boundary or a read may or may not be in it, because the
                                  specification does not say when an average becomes the latest
@@ -477,8 +490,7 @@ skipped periods                  the model does not place the starts of skipped 
 wake end and shed end            a waking phase counts in ``Nd`` 0 to 3 cycles after its wake
                                  time ends, and a shedding phase leaves it from one cycle before
                                  to two cycles after its enable falls, because the model does not
-                                 place the end of the last period of a shed phase and the
-                                 specification does not tie the enable to the phase state
+                                 place the end of the last period of a shed phase
 swap end                         coefficient refusals within 1 cycle of the rise of
                                  ``SWAP_DONE`` are not judged, because the specification does not
                                  give the cycle in which the old bank is free again
@@ -517,6 +529,11 @@ Known weaknesses
   later in a soft-start period after the ramp has ended is not caught.
 * The lone-clipped rule and ``Nd`` take the end of a wake from ``WAKE``, and a peer whose skipped
   period may have ended leaves the rule open. A dead-phase isolation in that case is accepted.
+* The add and shed monitor allows a missing pulse wherever the lowest duty since the last rise
+  could put the width below ``SKIP``. The specification takes the skip decision at the period
+  start, which the monitor can place only to within ``P/4``, so a pulse lost in a period that
+  started with a wide duty goes unreported when the duty drops below ``SKIP`` later in that
+  period. The model does not place skipped periods either, so it cannot catch this case.
 
 Floating-point reference
 ------------------------
@@ -588,12 +605,12 @@ coef_s3_400k.txt     1.2 MS/s     55 kHz     10 kHz       550 kHz
 coef_s3_1m.txt       3 MS/s       80 kHz     14 kHz       800 kHz
 coef_s3_2m.txt       6 MS/s       80 kHz     14 kHz       800 kHz
 coef_s4_400k.txt     1.6 MS/s     60 kHz     10 kHz       600 kHz
-coef_s4_1m.txt       4 MS/s       80 kHz     14 kHz       800 kHz
+coef_s4_1m.txt       4 MS/s       50 kHz     12 kHz       400 kHz
 coef_s4_2m.txt       8 MS/s       80 kHz     18 kHz       800 kHz
 coef_s6_400k.txt     2.4 MS/s     55 kHz     10 kHz       550 kHz
-coef_s6_1m.txt       6 MS/s       80 kHz     14 kHz       800 kHz
+coef_s6_1m.txt       6 MS/s       100 kHz    22 kHz       800 kHz
 coef_s6_2m.txt       12 MS/s      80 kHz     14 kHz       800 kHz
-coef_s12_400k.txt    4.8 MS/s     55 kHz     10 kHz       550 kHz
+coef_s12_400k.txt    4.8 MS/s     70 kHz     11 kHz       550 kHz
 coef_s12_1m.txt      12 MS/s      80 kHz     18 kHz       800 kHz
 coef_s12_2m.txt      24 MS/s      80 kHz     18 kHz       800 kHz
 ===================  ===========  =========  ===========  =========
@@ -602,14 +619,50 @@ The double zero lies between the resonance of one phase (7.5 kHz) and that of
 twelve (26 kHz). Lower zeros give more phase, but the integral gain falls with
 the square of the zero frequency, and with zeros near 5 kHz a slew at the
 soft-start rate left an error that took several hundred microseconds to decay.
-The crossover stays at 80 kHz or below because the 1 MHz and 2 MHz sets we
-tried with a 100 kHz crossover (and zeros at 8 kHz) passed the margins but swung
+Most sets cross at 80 kHz, because the 1 MHz and 2 MHz sets we first tried
+with a 100 kHz crossover and zeros at 8 kHz passed the margins but swung
 between ``DMIN`` and ``DMAX`` after a full-load step in the closed-loop run
-described below. At 400 kHz it is lower still, because a phase that runs
+described below. At 400 kHz the crossover is lower, because a phase that runs
 alone takes a new width only once per period. The set for one assigned phase at
 400 kHz (400 kS/s) has its crossover at 40 kHz and its zeros at 6 kHz, because
 with zeros at 8 kHz or above it keeps less than 45 degrees. Its slew still
 settles within 110 us.
+
+Three sets were moved for the transients of the top-level tests, which the
+margins alone did not predict:
+
+* ``coef_s6_1m`` crosses at 100 kHz with zeros at 22 kHz. During a soft start the
+  phases are off between pulses, so at light load the plant runs in
+  discontinuous conduction and the filter ends the ramp holding a duty well above
+  the one for continuous conduction (about 8,000 against 4,900 at 0.9 V and 4 A).
+  With the 80 kHz set the output of ``slew_down_light_load_no_ov`` ran from
+  1740 codes at the end of the ramp to OV (1900) within 4,600 cycles. In a
+  sweep of ten sets with crossovers from 90 to 120 kHz, three passed the four
+  tests that had failed, and this one keeps the most phase margin of the three.
+  After the 100 A release of ``iadc_saturation_load_release`` its largest voltage
+  sample is 1848 codes, against 1869 with the 80 kHz set.
+* ``coef_s4_1m`` goes the other way, to 50 kHz with zeros at 12 kHz and the
+  high pole at 400 kHz. At one phase the error is scaled by 12, and the clamps
+  replace the filter history, so a large first output rewrites the integrator.
+  In ``fast_add_and_hold`` the single sample 60 codes low drove the 80 kHz set to
+  ``DMAX`` and then ``DMIN``, after which the duty climbed back to ``DMAX`` with the
+  output above the target and the rail went to OV. The slower set keeps that
+  sample inside the clamps, and its release peaks are lower as well. The
+  largest voltage sample after the 70 A release of ``load_steps_and_slew`` is
+  1740 codes (1777 with the 80 kHz set), and after the 90 A to 8 A release of
+  ``telemetry`` it is 1764 codes (1821, past OV at 1800).
+* ``coef_s12_400k`` crosses at 70 kHz with zeros at 11 kHz, which cuts the
+  soft-start lag at twelve phases in the slew run from 119 mV (55 kHz, zeros at
+  10 kHz) to 82 mV. A test that changes ``P`` keeps its first set, so this set
+  also runs at ``P`` = 300 in ``freq_change_n4`` and ``freq_change_n12``. There
+  the sampled model finds both sets slightly unstable with four phases (growth
+  per period 1.0085 with a 55 kHz crossover and zeros at 10 kHz, 1.0074 with
+  this set), and this set is stable with twelve.
+
+The script reports how large a one-sample error at ``N`` = 1 the response of
+each set takes from the 0.8 V duty without touching either clamp (kick in the
+summary). It is 109 codes for ``coef_s4_1m`` and 15 to 84 codes for the others.
+It is printed, not checked.
 
 How the margins are found
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -619,7 +672,7 @@ Every set is checked for every ``N`` from 1 to its ``S`` on the plant of
 as in the testbench, so the small-signal plant does not depend on the load
 level. The timing is that of the design. The plant is sampled at the edge that
 ends the ``o_vadc_start`` cycle, the strobe comes 21 cycles after that cycle
-(20 cycles of ADC latency and the ADC model's output register), the duty 18
+(20 cycles of ADC latency and the ADC model's output register), the duty 19
 cycles after the strobe, and the width reaches the compare registers 2 cycles
 after the duty. A phase takes a new width only at its own edges, the rise when
 the low side is released ``DEAD`` (8) cycles ahead and the fall one cycle
@@ -638,8 +691,8 @@ active slots and how old it is. Two models give the margins, and the worse figur
   converted to phase at the crossover.
 
 The averaged model is optimistic where one phase runs alone. For
-``coef_s12_400k`` at ``N`` = 1 it gives 30.5 dB of gain margin, while the
-sampled model gives 10.1 dB, and the sampled figure is the one that set the
+``coef_s12_400k`` at ``N`` = 1 it gives 27.4 dB of gain margin, while the
+sampled model gives 6.9 dB, and the sampled figure is the one that set the
 400 kHz crossovers.
 
 The script also closes the loop in time around the compensator arithmetic of
@@ -649,7 +702,12 @@ the load from 25% to 100% of ``N`` times 40 A, and separately slews the target
 from 800 to 1600 codes at the tests' soft-start rate (``SLEW`` 1748) under a 25%
 load. It records the largest deviation and the time until the output stays
 within 1% of the target (8 mV). The script exits with an error if any ``N``
-misses 45 degrees, 6 dB or 300 us.
+misses 45 degrees, 6 dB or 300 us. A third run releases the load from 75% to
+5% of the rating and prints the overshoot. It has no limit, because the
+script has no OV protection. The large releases drive the duty to ``DMIN``, the
+clamp then rewrites the history as described above, and the peaks (up to 2.4 V
+for ``coef_s12_2m``) are far beyond anything the tests' OV would let through. We
+have not traced those releases in the testbench.
 
 Results
 ~~~~~~~
@@ -659,43 +717,44 @@ and ends with ``PASSED`` or ``FAILED``. ``--out dv/tests/cases`` rewrites the
 nineteen coefficient files and ``--compare`` adds the runs without normalization.
 The worst case over ``N`` of each set is:
 
-===================  =========  ======  ======  ===========  ============  ============
-Set                  Crossover  Phase   Gain    Step peak    Step settles  Slew settles
-                     (kHz)      (deg)   (dB)    (mV)         (us)          (us)
-===================  =========  ======  ======  ===========  ============  ============
-coef_s1_400k         26         52.8    12.6    49           48            110
-coef_s1_1m           74         57.3    12.0    19           8             35
-coef_s1_2m           73         56.5    18.8    17           7             20
-coef_s2_400k         39 to 40   52.2    11.3    66           43            79
-coef_s2_1m           73 to 74   54.3    13.6    38           25            33
-coef_s2_2m           73 to 74   57.6    19.7    35           9             33
-coef_s3_400k         45 to 47   52.1    9.4     87           43            59
-coef_s3_1m           73 to 74   56.9    13.0    53           26            27
-coef_s3_2m           73 to 74   59.8    22.3    51           27            40
-coef_s4_400k         51 to 53   54.4    10.3    105          46            66
-coef_s4_1m           73 to 75   56.9    13.3    70           30            28
-coef_s4_2m           73 to 75   54.8    21.2    65           24            30
-coef_s6_400k         45 to 50   55.5    10.9    170          63            95
-coef_s6_1m           73 to 76   59.0    13.2    104          38            37
-coef_s6_2m           73 to 76   60.8    22.3    99           37            51
-coef_s12_400k        45 to 55   58.3    10.1    325          98            154
-coef_s12_1m          73 to 80   49.7    13.2    200          46            35
-coef_s12_2m          73 to 80   55.6    21.3    187          43            50
-===================  =========  ======  ======  ===========  ============  ============
+===================  =========  ======  ======  =========  ==========  ==========  ========
+Set                  Crossover  Phase   Gain    Step peak  Step        Slew        Release
+                     (kHz)      (deg)   (dB)    (mV)       settles     settles     peak
+                                                           (us)        (us)        (mV)
+===================  =========  ======  ======  =========  ==========  ==========  ========
+coef_s1_400k         27         52.8    12.6    49         48          110         46
+coef_s1_1m           74         57.3    12.0    19         8           35          37
+coef_s1_2m           73         56.5    18.8    17         7           20          46
+coef_s2_400k         39 to 40   52.2    11.3    66         43          79          66
+coef_s2_1m           73 to 74   54.3    13.6    38         25          33          74
+coef_s2_2m           73 to 74   57.6    19.7    35         9           33          122
+coef_s3_400k         45 to 47   52.1    9.4     87         43          59          109
+coef_s3_1m           73 to 74   56.8    13.0    53         26          27          172
+coef_s3_2m           73 to 74   59.8    22.3    51         27          40          249
+coef_s4_400k         51 to 53   54.4    10.3    105        46          66          140
+coef_s4_1m           39 to 43   49.1    22.2    115        37          58          132
+coef_s4_2m           73 to 75   54.8    21.2    65         24          30          249
+coef_s6_400k         45 to 50   55.4    10.9    170        63          95          211
+coef_s6_1m           94 to 97   50.2    10.9    145        41          19          486
+coef_s6_2m           73 to 76   60.8    22.3    99         37          51          521
+coef_s12_400k        62 to 69   51.5    6.9     278        83          100         627
+coef_s12_1m          73 to 80   49.7    13.2    200        46          35          703
+coef_s12_2m          73 to 80   55.6    21.3    187        43          50          2362
+===================  =========  ======  ======  =========  ==========  ==========  ========
 
-The worst phase margin is that of ``coef_s12_1m`` with one phase (sampled
-delay margin), and the worst gain margin that of ``coef_s3_400k`` with one
-phase. The largest step peaks belong to twelve phases, where the step is
+The worst phase margin is that of ``coef_s4_1m`` (49.1 degrees, sampled delay
+margin with one phase), and the worst gain margin that of ``coef_s12_400k``
+with one phase. The largest step peaks belong to twelve phases, where the step is
 360 A, and they go well past the 150 mV that a UV level of 1300 codes leaves
 below the target. Note that even a duty that jumped to ``DMAX`` (0x4000) at once would
 need about 2 us to move the inductor current, which costs about 130 mV on 3 mF
 and its ESR, so a step of that size needs a wider window or a higher ``DMAX``.
 
 Without normalization every set but ``coef_s1_400k`` loses the margins at one
-to six of its counts, and ``coef_s4_2m``, ``coef_s12_1m`` and ``coef_s12_2m``
-are unstable at some count. With one phase the loop gain is twelve times below
-the design and the crossover falls to 9 to 16 kHz, close to the one-phase
-resonance. The recorded-sequence set without normalization, as the tests used
+to six of its counts, and ``coef_s4_2m``, ``coef_s6_1m``, ``coef_s12_1m`` and
+``coef_s12_2m`` are unstable at some count. With one phase the loop gain is
+twelve times below the design and the crossover falls to 9 to 20 kHz, close to
+the one-phase resonance. The recorded-sequence set without normalization, as the tests used
 it before, keeps the margins only at ``S`` = 4 and 1 MHz and at ``S`` = 1 and 2
 at 2 MHz. With twelve assigned phases it is unstable at some count at 1 MHz and
 2 MHz, and at 400 kHz seven of the twelve counts miss the margins.
@@ -703,17 +762,16 @@ at 2 MHz. With twelve assigned phases it is unstable at some count at 1 MHz and
 The tests' soft start (``SLEW`` 1748 from a discharged output) adds a limit
 that the script does not check. UV is watched from the cycle the rail enters
 run, so the output must then be less than 300 codes (150 mV with UV at 1300)
-behind the target. ``coef_s12_400k`` misses this with twelve phases. In
-``freq_change_n12`` (60 A) the output is at 1207 codes when the rail enters run,
-UV follows about 400 cycles later and the rail goes to hiccup, and
-``shed_then_full_load_400k`` fails the same way. Zeros above 10 kHz would cut
-the lag, because the integral gain grows with the square of the zero frequency,
-but at 55 kHz they leave less than 45 degrees, so the set is unchanged.
+behind the target. A 55 kHz set with zeros at 10 kHz missed this with twelve
+phases (1207 codes in ``freq_change_n12`` at 60 A). The lag in the testbench is larger
+than in the slew run, because the soft start begins in discontinuous conduction,
+where the plant gain is lower. With the present set ``freq_change_n12`` passes.
 
 The runs use equal phases and no dither, and model neither diode conduction
-nor the soft start from a discharged output. Droop and boost are off. The runs
+nor the soft start from a discharged output, so the light-load soft starts
+above were tuned in the testbench. Droop and boost are off. The runs
 also assume that no sample is held, which is true at these sample spacings (24
-cycles or more against a busy time of at most 15).
+cycles or more against a busy time of at most 16).
 
 Unit testbenches
 ----------------
@@ -740,13 +798,20 @@ Segment    What is checked
 sweep      widths 20 to 40 counts with all 16 fractions at P = 300, each edge at
            ``h - ceil(w / 2)`` and ``h + floor(w / 2)``, the 16-pulse sum equal to
            ``16 w + f``, the dither order ``bitrev4(k) < f``, dead time both ways
-limits     ``MIN_ON``, ``MIN_OFF`` clamp, skipping with and without diode emulation
+limits     ``MIN_ON``, ``MIN_OFF`` clamp, skipping with and without diode emulation, a duty
+           raised early in a skipped period that releases no pulse before the next start
 count      shed and add with share trims, one pulse per period, realignment within
            two periods, no partial pulse after the wake time
 period     ``P`` from 600 to 1500 to 300 to 1500 at N = 4 and N = 12, every pulse
            with the width of its own period's ``P``
 priority   isolation, crowbar (low, enable never raised) and rail fault (off)
 =========  =========================================================================
+
+Over the whole log the checker also takes the skip decision from the on-time in force at each
+period start, checks that the stage enable changes in the same cycle as the phase state it
+belongs to (the bench registers the scripted state one cycle after it drives the next state, as
+``nvr_phase`` does), and checks that no low side turns on after an enable rise before the first
+pulse, except in the crowbar.
 
 Two readings of the specification are accepted by the checker on purpose. A
 phase that misses its offset by exactly ``P / 2`` may lengthen or shorten its
@@ -799,12 +864,15 @@ register commits are atomic        ``nvr_ctrl``,                1 and 2 rails,  
 
 The harnesses differ from the RTL assertions in two details. The nvr_dpwm harness exempts a
 pulse from the minimum on-time when an input forces it off (an overcurrent cut, isolation, a phase
-that is not active or shedding, or a rail that does not drive), where the RTL assertion names the
-modulator's own drive condition. The nvr_comp harness takes its bounds from ``nvr_comp_pkg``, so
-it follows a change of the pipeline depth and does not hold the design to a number of its own.
+that is not active or shedding or whose next state is not, or a rail that does not drive), where
+the RTL assertion names the modulator's own drive condition. The next state counts because the
+stage enable follows it, and the harness leaves both state inputs free. The nvr_comp harness states the specification's worst bounds
+itself (duty 15 cycles and last issue 16 cycles after a start) rather than taking them from
+``nvr_comp_pkg``, so a change of the pipeline depth must be made in both.
 
-Other jobs prove more than the list above: ``nvr_prot_log`` (no fault record is lost without
-``OVERFLOW``), the ``nvr_comp`` slot and product checks, and in the one-rail ``nvr_ctrl`` job a
+Other jobs prove more than the list above: the ``nvr_dpwm`` first_pulse task (after the enable
+rises, no low side before the first pulse except in the crowbar, also ``a_low_after_pulse`` in
+``nvr_dpwm_phase``), ``nvr_prot_log`` (no fault record is lost without ``OVERFLOW``), the ``nvr_comp`` slot and product checks, and in the one-rail ``nvr_ctrl`` job a
 phase-to-rail map that stays zero, which the mutant proofs below rely on.
 
 Mutants

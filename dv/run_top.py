@@ -42,20 +42,12 @@ class Test:
 # Every top-level test, in the order they run
 TESTS = [
     Test("soft_start_regulates", ("large", "small"), model=True),
-    Test("load_steps_and_slew", model=True),
-    Test("load_steps_and_slew", ("small",), model=True,
-         known="the 70 A to 0 A release overshoots to 0.8801 V against the test's window of 0.88 V"),
-    Test("duty_clamp_windup", model=True,
-         known="with DMAX at 5.5% and 20 A drawn, the soft start holds the low side off while it rises, the "
-               "body-diode path keeps the output near 0 V, and UV trips when run begins"),
+    Test("load_steps_and_slew", ("large", "small"), model=True),
+    Test("duty_clamp_windup", model=True),
     Test("freq_change_n4", model=True),
-    Test("freq_change_n12", model=True,
-         known="with every phase on rail 0 at 400 kHz the output lags the soft-start ramp, so the rail "
-               "enters run below UV and hiccups"),
+    Test("freq_change_n12", model=True),
     Test("bank_swap_coef_writes", model=True),
-    Test("rail_isolation_busy", model=True,
-         known="rail 1 trips OV after its 60 A to 5 A load release, and the add and shed monitor then reports "
-               "its missing pulses"),
+    Test("rail_isolation_busy", model=True),
     Test("rail_isolation_idle", model=True),
     Test("rail_isolation_bit_exact", pair=("rail_isolation_busy", "rail_isolation_idle")),
     Test("all_phases_regulate", ("large", "small"), model=True),
@@ -72,21 +64,14 @@ TESTS = [
     Test("shed_during_slew", model=True),
     Test("phase_loss_stage_fault", model=True),
     Test("phase_loss_dead_phase", model=True),
-    Test("shed_and_isolate_same_cycle", model=True,
-         known="the replacement's stage enable rises one cycle after the isolated phase's enable falls, so "
-               "the rail has no enabled phase for one cycle"),
+    Test("shed_and_isolate_same_cycle", model=True),
     Test("hiccup_only_phase_isolated", model=True),
-    Test("slew_across_window", model=True,
-         known="the output is not within 1% of the 0.9 V target 40,000 cycles after the soft start, and the "
-               "raised UV of 1700 codes then trips"),
+    Test("slew_across_window", model=True),
     Test("stage_fault_then_ov", model=True),
     Test("iadc_saturation_load_release", model=True),
     Test("fault_log_burst", model=True),
-    Test("last_phase_fault_replaced", model=True,
-         known="the replacement's stage enable rises one cycle after the isolated phase's enable falls, so "
-               "the rail has no enabled phase for one cycle"),
-    Test("slew_down_light_load_no_ov", model=True,
-         known="at a 0.9 V target and 4 A the rail trips OV in run before the downward slews begin"),
+    Test("last_phase_fault_replaced", model=True),
+    Test("slew_down_light_load_no_ov", model=True),
     Test("dead_phase_code_zero", model=True),
     Test("ov_crowbar_until_release", model=True),
     Test("random_registers_seed1", ("large", "small"), model=True, bench="random_registers", plusargs=["+SEED=1"]),
@@ -110,19 +95,14 @@ TESTS = [
     Test("iadc_timeout_latch", model=True),
     Test("irq_events", ("large", "small"), model=True),
     Test("irq_clear_meets_event", ("large", "small"), model=True),
-    Test("telemetry", model=True),
-    Test("telemetry", ("small",), model=True,
-         known="the release from 90 A to 8 A takes the output past OV, the rail hiccups and the telemetry "
-               "checks at 8 A then read a faulted rail"),
+    Test("telemetry", ("large", "small"), model=True),
     Test("droop_and_boost", model=True),
     Test("temperature_weighting", model=True),
     Test("iadc_clipped_averages_held", model=True),
     Test("shed_and_phase_loss_four", ("small",), model=True),
     Test("freq_change_one_pulse_per_period", ("large", "small"), model=True),
     Test("reset_mid_hiccup_and_commit", ("large", "small"), model=True),
-    Test("shed_12_to_3_then_load_step", model=True,
-         known="the rail stays in its window, but the sized add decides on the 165 A of the recovery peak "
-               "and adds 6 phases, which the model confirms, where the test expects 5"),
+    Test("shed_12_to_3_then_load_step", model=True),
     Test("sharing_phase_counts", model=True),
     Test("min_duty_2mhz_no_false_dead", model=True),
     Test("dead_phase_points_of_period", model=True),
@@ -135,15 +115,12 @@ TESTS = [
     Test("ov_crowbar_vadc_silent_hiccup", ("large", "small"), model=True),
     Test("ov_crowbar_vadc_silent_latch", ("large", "small"), model=True),
     Test("shed_then_full_load_400k", ("large", "small"), model=True, max_cycles=2_500_000,
-         known="at P = 1500 with twelve phases and 120 A the output is at 0 V 40,000 cycles after the "
-               "rail entered run, cause not found yet"),
+         known="the step to the full rating faults the rail as the model predicts, below UV at 0.648 V "
+               "(large) and past OV at 0.9004 V after the fast add (small), so the output is at 0 V in hiccup"),
     Test("shed_then_full_load_2m", ("large", "small"), model=True,
-         known="at P = 300 the step from 120 A to 480 A on three phases takes the output to 0.650 V, "
-               "below UV, and one re-interleaving gap of 499 counts exceeds the monitor's 3P/2"),
-    Test("fast_add_and_hold", model=True),
-    Test("fast_add_and_hold", ("small",), model=True,
-         known="the rail faults after the fast add, so the first shed comes early and the add and shed "
-               "monitor reports the missing pulses of the faulted rail"),
+         known="the step to the full rating takes the output below UV (0.648 V large, 0.6497 V small) and "
+               "the rail hiccups as the model predicts"),
+    Test("fast_add_and_hold", ("large", "small"), model=True),
     Test("sized_add", ("large", "small"), model=True),
     Test("cover_skip_modes", model=True),
     Test("cover_commit_during_swap", model=True),

@@ -726,13 +726,6 @@ def dispatch(tasks, cores):
                 pending += task.done(future.result()) or []
 
 
-def memory_bytes():
-    try:
-        return os.sysconf("SC_PHYS_PAGES") * os.sysconf("SC_PAGE_SIZE")
-    except (ValueError, OSError):
-        return 8 << 30
-
-
 def run(args):
     wall = time.monotonic()
     rows = read_table(Path(args.table))
@@ -762,8 +755,8 @@ def run(args):
         print(f"{identifier} runs on its own copy: {reason}")
     builds = sorted({sizes[row["id"]] for row in top_rows}, key=lambda size: size != "large")
 
-    # A large build peaks near 3 GiB in Verilator and 4.5 GiB per C++ job, so memory caps the jobs
-    memory_jobs = max(1, int(memory_bytes() / (4.5 * (1 << 30))))
+    # Memory caps the C++ jobs the same way as for the tests
+    memory_jobs = load_run_top(out / "source").memory_jobs()
     share = max(1, min(args.jobs, memory_jobs) // max(1, len(builds)))
     results = {}
     reference = {}
@@ -810,20 +803,25 @@ def run(args):
             return tasks
         return done
 
-    def baseline_done(size, name):
+    def unless_crashed(label, record):
         def done(result):
             nonlocal failed_setup
             if result[0] is None:
-                print(f"baseline top:{name} {size} crashed: {result[1]}")
+                print(f"baseline {label} crashed: {result[1]}")
                 failed_setup += 1
-                return []
+            else:
+                record(result)
+            return []
+        return done
+
+    def baseline_done(size, name):
+        def record(result):
             status, _, elapsed = result
             reference[("top", size, name)] = status == "survived"
             timings[f"baseline top:{name} {size}"] = elapsed
             print(f"baseline top:{name} {size} {'pass' if status == 'survived' else 'FAIL'} after {elapsed:.0f} s",
                   flush=True)
-            return []
-        return done
+        return unless_crashed(f"top:{name} {size}", record)
 
     def row_done(row, size):
         def done(result):
@@ -836,16 +834,10 @@ def run(args):
         return done
 
     def unit_baseline_done(name):
-        def done(result):
-            nonlocal failed_setup
-            if result[0] is None:
-                print(f"baseline unit:{name} crashed: {result[1]}")
-                failed_setup += 1
-                return []
+        def record(result):
             reference[("unit", name, name)] = result[0]
             timings[f"baseline unit:{name}"] = result[1]
-            return []
-        return done
+        return unless_crashed(f"unit:{name}", record)
 
     def single_done(row):
         def done(result):

@@ -20,10 +20,10 @@ SENSE_CYCLES = 4
 PERIOD_MIN = 300
 PERIOD_MAX = 1500
 
-# Sample hold, with the two extra normalization stages
-BUSY_OWN_SLOT = 14
+# Sample hold, with the three normalization stages
+BUSY_OWN_SLOT = 16
 BUSY_OTHER_SLOT = 15
-TRACE_OWN_SLOT = 13
+TRACE_OWN_SLOT = 15
 TRACE_OTHER_SLOT = 14
 DROOP_SETTLE = 4
 
@@ -63,6 +63,9 @@ PROT_CROWBAR = "crowbar"
 PROT_HICCUP = "hiccup"
 PROT_LATCHED = "latched"
 HICCUP_UNIT = 1024
+
+# A soft-start sample at or below this code releases the low side for the rest of the soft start
+SOFT_DISCHARGED = 64
 
 # The specification does not fix the cycle in which a raised rail fault, or the end of a hiccup,
 # shows in the rail and protection states, so a change 1 or 2 cycles after its cause is accepted
@@ -468,6 +471,7 @@ class RailModel:
         self.swap = None
         self.last_commit = -1000
         self.slew = None
+        self.released_from = None
         self.uv_run = 0
         self.window_ov = self.active["OV"] & 0xFFF
         self.window_uv = self.active["UV"] & 0xFFF
@@ -1214,6 +1218,8 @@ class TraceModel:
             rail.slew = None
             rail.uv_run = 0
             self.start_phases(cycle, index)
+        if state != RAIL_SOFT_START or previous != RAIL_SOFT_START:
+            rail.released_from = None
         if state == RAIL_RUN:
             rail.run_cycle = cycle
             self.later(cycle + self.hiccup_time(index), self.run_long_enough, index, cycle)
@@ -1302,6 +1308,8 @@ class TraceModel:
         if first:
             self.plan_run(index, cycle)
         target = self.model_target(cycle, index, traced[1] if traced else None)
+        if rail.state == RAIL_SOFT_START and rail.released_from is None and value <= SOFT_DISCHARGED:
+            rail.released_from = cycle + 1
 
         low, high = rail.droop.at(cycle)
         droops = list(range(low, high + 1)) if high - low < 16 else [low, high]
@@ -1931,6 +1939,8 @@ class TraceModel:
                 self.widen_for_skips(phase, cycle, period, force=True)
             track.enable_fall = cycle
             self.enable_fall_event(cycle, phase, index)
+            if self.isolated[phase] or phase in self.expect_isolation:
+                self.later(cycle, self.check_enabled_phase, index, order=3)
         track.enable = enable
 
         # High side
@@ -1976,6 +1986,9 @@ class TraceModel:
             if rail.state == RAIL_SOFT_START and not rail.crowbar and self.rising(rail, cycle - 1):
                 check.ok(False, f"{label}: low side driven while the soft start ramps up")
             run_long = rail.run_cycle is not None and cycle - rail.run_cycle > 2 * period
+            # The first normal period after a release turns its low side on at its first count
+            if rail.released_from is not None and cycle - rail.released_from <= 2 * period:
+                run_long = False
 
             # A low side that was on and off again since the fall starts a period after a skip
             after_skip = track.low_fall is not None and track.fall is not None and track.low_fall > track.fall
@@ -1989,7 +2002,10 @@ class TraceModel:
         track.low = low
 
     def rising(self, rail, cycle):
-        """Soft start before its first sample, or with the target below the committed one."""
+        """Soft start before its first sample, or with the target below the committed one, until a
+        discharged sample releases the low side."""
+        if rail.released_from is not None and cycle >= rail.released_from:
+            return False
         if rail.slew is None:
             return True
         self.slew_advance(rail, cycle)
@@ -2010,6 +2026,20 @@ class TraceModel:
             rail.undecided = None
             return
         self.check.ok(False, f"P @{cycle} phase {phase}: enable raised, but the model keeps the phase unused")
+
+    def check_enabled_phase(self, cycle, index):
+        """A regulating rail with a healthy phase has a stage enable high in every cycle, the cycle
+        in which an isolated phase drops its enable included."""
+        if index >= self.num_rails:
+            return
+        rail = self.rails[index]
+        if rail.state not in (RAIL_SOFT_START, RAIL_RUN) or rail.crowbar or rail.prot != PROT_NORMAL:
+            return
+        phases = self.rail_phases(index)
+        if not any(not self.isolated[p] and p not in self.expect_isolation for p in phases):
+            return
+        self.check.ok(any(self.pwm[p][2] for p in phases),
+                      f"P @{cycle} rail {index}: no phase has its stage enable high after an isolation")
 
     def enable_fall_event(self, cycle, phase, index):
         if index >= self.num_rails:
