@@ -81,7 +81,18 @@ top_check() {
       *) sources+=("$file") ;;
     esac
   done
-  sources+=("$root/dv/tb/nvr_tb.sv" "$netlist" "$cells"/*RVT*.v "$cells/empty.v")
+  sources+=("$root/dv/tb/nvr_tb.sv" "$netlist")
+
+  # Verilator runs the platform's flop primitive out of order, so a flop fed straight from
+  # another flop with logic in front of it takes the new value at the same edge. The flops come
+  # from our own edge-triggered model and the gates from the platform.
+  for file in "$cells"/*RVT*.v; do
+    case "$file" in
+      *_SEQ_*) ;;
+      *) sources+=("$file") ;;
+    esac
+  done
+  sources+=("$root/dv/gls/nvr_gls_flops.v" "$cells/empty.v")
 
   rm -rf "$bench"
   mkdir -p "$bench/runs"
