@@ -251,9 +251,9 @@ target, and medium where it corrupts a measurement or a record.
      - Proposed: hold the low side off only in skipped periods of a rising ramp, so that a phase is
        synchronous after its first pulse. Not adopted. On a copy it fixed this case, but the
        SKIP-wide first pulses then sink current from a 90% pre-charge (S5), so
-       ``prebias_start_90`` dips below its floor. The present rule stays and the case is a known
-       issue.
-     - ``duty_clamp_windup`` (known failure)
+       ``prebias_start_90`` dips below its floor. The case is fixed instead by the release of the
+       hold-off on a discharged start (S9).
+     - ``duty_clamp_windup``
    * - S2
      - The proposal removed the sentence that let the OV crowbar drive the low side in soft start.
      - high
@@ -269,8 +269,9 @@ target, and medium where it corrupts a measurement or a record.
      - The rule that a phase drives no low side before its first pulse after it starts or resumes
        is described in the design but not stated at the ports, and no assertion covers it.
      - low
-     - Open. Listed as a known weakness.
-     - none
+     - Adopted later. The interface specification states the rule at the ports, the assertion
+       ``a_low_after_pulse`` in nvr_dpwm_phase and a proof task check it.
+     - proof ``nvr_dpwm`` (``first_pulse``), the nvr_dpwm unit testbench
    * - S5
      - The compensator history is zero at soft start, so the duty starts from 0, the first pulses
        are ``SKIP`` wide and below ``Vout / Vin``, and under load the output sags until the
@@ -429,8 +430,8 @@ target, and medium where it corrupts a measurement or a record.
      - low
      - The release acts only from the cycle after a discharged sample and only on the hold-off,
        so a period that began before it keeps its mode. Reverse current after a release is
-       limited to what a 32 mV output can give. The first-pulse rule is stated in the design
-       description and has no assertion (S4).
+       limited to what a 32 mV output can give. The first-pulse rule holds after every rise
+       of a stage enable, a restart included (S4).
      - ``vadc_timeout_hiccup``, ``duty_clamp_windup``
    * - S28
      - It was not stated that isolation and shedding take priority over a release.

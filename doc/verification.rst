@@ -1135,8 +1135,13 @@ Gate level
 netlist. The first starts the netlist from X in Icarus with the platform's cell models and
 requires every control output (PWM high and low, stage enables, voltage requests, duty strobes,
 IRQ, PREADY and PSLVERR) to be known once reset is released. The second builds the top-level
-testbench with ``NVR_GLS`` defined in Verilator against the same cell models and runs
-``soft_start_regulates``. Under ``NVR_GLS`` the trace taps inside the DUT read zero and the cover
+testbench with ``NVR_GLS`` defined in Verilator against the same gate models and runs
+``soft_start_regulates``. The flop cells are the exception. Verilator evaluates the platform's flop
+primitive out of order, so a flop fed straight from another flop, whose own input comes through
+logic, takes the new value at the same edge and the pair loses a cycle (the MAC's product into the
+rail's product register did, and every duty came out 0). We therefore build the Verilator run
+with the edge-triggered flop model in ``dv/gls/nvr_gls_flops.v``, while the reset check keeps the
+platform's models, which Icarus runs correctly. Under ``NVR_GLS`` the trace taps inside the DUT read zero and the cover
 module is left out, so the model comparison does not run. The test is judged by the plant window
 and mean, the rail state read over APB, and the PWM, latency and reset monitors at the ports.
 Icarus cannot compile the testbench, which uses aggregate initializers and string methods.

@@ -1508,7 +1508,7 @@ class TraceModel:
         seen = [q for q in rail.requests if begin < q <= cycle]
         rail.requests = [q for q in rail.requests if q > cycle]
         count = len(self.rail_phases(index))
-        if count == 0:
+        if count == 0 or cycle > self.trace_end:
             return
         step = ((cycle - begin) * (65536 // count)) >> 16
         expected = [begin + k * step + 1 for k in range(count)]
