@@ -98,8 +98,7 @@ and SciPy, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME` with t
 ## Measured results
 
 Each figure names the make target that measured it, on this revision unless it says otherwise.
-Targets are those of the requirements. The layout table below says which units were laid out
-from this revision's RTL.
+Targets are those of the requirements.
 
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
@@ -137,9 +136,8 @@ could be shared.
 | nvr_sync | 50 | 24 |
 
 Layout of the small build unit by unit (`make pnr`), slack in picoseconds. Every laid-out unit
-has every net routed and no router DRC violation. Every layout except that of nvr_ctrl is of
-this revision's RTL. The nvr_ctrl figures are of the previous revision, because its soft-start
-release changed the RTL and its new layout did not finish in time.
+has every net routed and no router DRC violation. Every unit was laid out from this revision's
+RTL.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -149,7 +147,7 @@ release changed the RTL and its new layout did not finish in time.
 | nvr_phase | 6,141 | 746.7 | -264.7 | 37.4 | 206.6 | 17.4 | setup missed at WC |
 | nvr_prot | 5,555 | 695.4 | 488.7 | 38.0 | 819.2 | 17.7 | pass |
 | nvr_sense | 11,142 | 1,403.7 | 247.1 | 55.4 | 718.7 | 18.0 | pass |
-| nvr_ctrl | 14,017 | 1,750.1 | 40.1 | 65.9 | 355.1 | 18.1 | pass |
+| nvr_ctrl | 14,139 | 1,757.6 | 23.0 | 70.7 | 347.8 | 17.5 | pass |
 
 ## Known issues
 
