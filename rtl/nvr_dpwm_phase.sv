@@ -397,31 +397,29 @@ module nvr_dpwm_phase
     end
   end
 
+  // Stage enable of a phase in the given state, in priority order
+  function automatic logic enable_for(input phase_state_e state);
+    if (isolate) begin
+      return 1'b0;
+    end else if (i_prot_state == PROT_CROWBAR) begin
+      return enable_r;
+    end else if (i_rail_state != RAIL_OFF) begin
+      return (state == PHASE_WAKE) || (state == PHASE_ACTIVE) ||
+          ((state == PHASE_SHED) && !shed_finished_nxt);
+    end
+    return 1'b0;
+  endfunction
+
   // Stage enable and outputs in priority order
   always_comb begin
     shed_finished_nxt = (i_phase_state == PHASE_SHED) && (shed_finished_r || shed_end);
 
-    enable_nxt = 1'b0;
-    if (isolate) begin
-      enable_nxt = 1'b0;
-    end else if (i_prot_state == PROT_CROWBAR) begin
-      enable_nxt = enable_r;
-    end else if (i_rail_state != RAIL_OFF) begin
-      enable_nxt = (i_phase_state_nxt == PHASE_WAKE) || (i_phase_state_nxt == PHASE_ACTIVE) ||
-                   ((i_phase_state_nxt == PHASE_SHED) && !shed_finished_nxt);
-    end
+    enable_nxt = enable_for(i_phase_state_nxt);
 
     // The edge logic is gated by the same rule on the present state, which keeps the long path
     // from nvr_phase out of it. The output registers also take the enable itself, so a phase
     // never drives without it, whatever the next state says.
-    drive_enable = 1'b0;
-    if (isolate) begin
-      drive_enable = 1'b0;
-    end else if (i_prot_state == PROT_CROWBAR) begin
-      drive_enable = enable_r;
-    end else if (i_rail_state != RAIL_OFF) begin
-      drive_enable = ((i_phase_state == PHASE_WAKE) || member) && !shed_finished_nxt;
-    end
+    drive_enable = enable_for(i_phase_state);
 
     high_nxt = 1'b0;
     if (drive_enable && drive) begin
