@@ -410,80 +410,107 @@ module nvr_ctrl_rail
   end
 
   // Slew accumulator
-  logic [ VCODE_W-1:0] slew_int;
-  logic [  FRAC_W-1:0] slew_frac;
-  logic [ VCODE_W-1:0] slew_int_inc;
-  logic [ VCODE_W-1:0] goal;
-  logic [ VCODE_W-1:0] goal_nxt;
-  logic [  FRAC_W-1:0] rate;
-  logic [TARGET_W-1:0] goal_full;
-  logic [    FRAC_W:0] frac_sum;
-  logic [TARGET_W-1:0] step_up;
-  logic [TARGET_W-1:0] step_down;
-  logic                below;
-  logic                above;
-  logic                reach_up;
-  logic                reach_down;
-  logic                hit_up;
-  logic                hit_down;
-  logic [TARGET_W-1:0] slew_nxt;
-  logic                slew_done_nxt;
-  logic                load;
-  logic                waiting_nxt;
-  logic [TARGET_W-1:0] base;
-  logic                taken;
-  logic                released_r;
-  logic                released_nxt;
+  localparam int HELD = 0;
+  localparam int LOADED = 1;
+  localparam int NUM_BASES = 2;
+
+  logic [NUM_BASES-1:0][TARGET_W-1:0] step_base;
+  logic [  VCODE_W-1:0]               goal;
+  logic [  VCODE_W-1:0]               goal_nxt;
+  logic [   FRAC_W-1:0]               rate;
+  logic [  VCODE_W-1:0]               slew_int;
+  logic                               target_below;
+  logic [ TARGET_W-1:0]               slew_nxt;
+  logic                               slew_done_nxt;
+  logic                               load;
+  logic                               waiting_nxt;
+  logic                               taken;
+  logic                               released_r;
+  logic                               released_nxt;
 
   assign running = (state_r == RAIL_SOFT_START) || (state_r == RAIL_RUN);
   assign running_nxt = (state_nxt == RAIL_SOFT_START) || (state_nxt == RAIL_RUN);
 
   // Soft start waits at zero for its first sample. The sample is loaded under the same condition
   // as the compensator takes it, and it bypasses the register in its hand-over cycle, so the
-  // compensator forms that sample's error against the loaded target.
-  assign load = waiting_r && i_vsample_valid && (state_r == RAIL_SOFT_START)
-      && (i_prot_state == PROT_NORMAL);
+  // compensator forms that sample's error against the loaded target. The wait is only ever set
+  // in soft start, so the load needs no state decode.
+  assign load = waiting_r && i_vsample_valid && (i_prot_state == PROT_NORMAL);
   assign waiting_nxt = (state_nxt == RAIL_SOFT_START)
       && ((state_r != RAIL_SOFT_START) || (waiting_r && !load));
-  assign base = load ? {i_vsample, FRAC_W'(0)} : slew_r;
 
-  assign slew_int = base[TARGET_W-1:FRAC_W];
-  assign slew_frac = base[FRAC_W-1:0];
-  assign slew_int_inc = slew_int + VCODE_W'(1);
   assign goal = active_r.vtarget;
   assign goal_nxt = commit_go ? shadow_r.vtarget : active_r.vtarget;
   assign rate = active_r.slew_rate;
-  assign goal_full = {goal, FRAC_W'(0)};
-  assign frac_sum = {1'b0, slew_frac} + {1'b0, rate};
-  assign step_up = base + TARGET_W'(rate);
-  assign step_down = base - TARGET_W'(rate);
-  assign below = (slew_int < goal);
-  assign above = (slew_int > goal) || ((slew_int == goal) && (slew_frac != '0));
 
-  // Reaching the goal is decided from the fraction carry and an integer compare, both in
-  // parallel with the step adders, to keep one carry chain per cycle.
-  assign reach_up = frac_sum[FRAC_W] && (slew_int_inc == goal);
-  assign reach_down = (slew_int == goal) && (slew_frac <= rate);
+  // We step from the register and from the sample side by side and pick one at the end. With
+  // the bypass mux ahead of the adders, the protection state's decode sat in series with the
+  // carry chain and missed setup at the slow corner.
+  assign step_base[HELD] = slew_r;
+  assign step_base[LOADED] = {i_vsample, FRAC_W'(0)};
 
-  // A step that lands exactly on a goal that a commit changes in the same edge
-  assign hit_up = (frac_sum[FRAC_W-1:0] == '0)
-      && (frac_sum[FRAC_W] ? (slew_int_inc == goal_nxt) : (slew_int == goal_nxt));
-  assign hit_down = (slew_frac == rate) && (slew_int == goal_nxt);
+  for (genvar b = 0; b < NUM_BASES; b++) begin : g_step
+    logic [ VCODE_W-1:0] base_int;
+    logic [  FRAC_W-1:0] base_frac;
+    logic [ VCODE_W-1:0] base_int_inc;
+    logic [    FRAC_W:0] frac_sum;
+    logic [TARGET_W-1:0] step_up;
+    logic [TARGET_W-1:0] step_down;
+    logic                below;
+    logic                above;
+    logic                reach_up;
+    logic                reach_down;
+    logic                hit_up;
+    logic                hit_down;
+    logic [TARGET_W-1:0] value;
+    logic                done;
+
+    assign base_int = step_base[b][TARGET_W-1:FRAC_W];
+    assign base_frac = step_base[b][FRAC_W-1:0];
+    assign base_int_inc = base_int + VCODE_W'(1);
+    assign frac_sum = {1'b0, base_frac} + {1'b0, rate};
+    assign step_up = step_base[b] + TARGET_W'(rate);
+    assign step_down = step_base[b] - TARGET_W'(rate);
+    assign below = (base_int < goal);
+    assign above = (base_int > goal) || ((base_int == goal) && (base_frac != '0));
+
+    // Reaching the goal is decided from the fraction carry and an integer compare, both in
+    // parallel with the step adders, to keep one carry chain per cycle.
+    assign reach_up = frac_sum[FRAC_W] && (base_int_inc == goal);
+    assign reach_down = (base_int == goal) && (base_frac <= rate);
+
+    // A step that lands exactly on a goal that a commit changes in the same edge
+    assign hit_up = (frac_sum[FRAC_W-1:0] == '0)
+        && (frac_sum[FRAC_W] ? (base_int_inc == goal_nxt) : (base_int == goal_nxt));
+    assign hit_down = (base_frac == rate) && (base_int == goal_nxt);
+
+    always_comb begin
+      if ((rate == '0) || !(below || above) || (below && reach_up) || (above && reach_down)) begin
+        value = {goal, FRAC_W'(0)};
+        done  = (goal_nxt == goal);
+      end else if (below) begin
+        value = step_up;
+        done  = hit_up;
+      end else begin
+        value = step_down;
+        done  = hit_down;
+      end
+    end
+  end
+
+  assign slew_int = load ? i_vsample : slew_r[TARGET_W-1:FRAC_W];
+  assign target_below = load ? g_step[LOADED].below : g_step[HELD].below;
 
   always_comb begin
     if (!running || !running_nxt || (waiting_r && !load)) begin
       slew_nxt = '0;
       slew_done_nxt = (goal_nxt == '0);
-    end else if ((rate == '0) || !(below || above)
-                 || (below && reach_up) || (above && reach_down)) begin
-      slew_nxt = goal_full;
-      slew_done_nxt = (goal_nxt == goal);
-    end else if (below) begin
-      slew_nxt = step_up;
-      slew_done_nxt = hit_up;
+    end else if (load) begin
+      slew_nxt = g_step[LOADED].value;
+      slew_done_nxt = g_step[LOADED].done;
     end else begin
-      slew_nxt = step_down;
-      slew_done_nxt = hit_down;
+      slew_nxt = g_step[HELD].value;
+      slew_done_nxt = g_step[HELD].done;
     end
   end
 
@@ -513,7 +540,7 @@ module nvr_ctrl_rail
   end
 
   // No sinking while the soft start ramp rises from a charged output
-  assign o_soft_rising = (state_r == RAIL_SOFT_START) && ((waiting_r && !load) || below)
+  assign o_soft_rising = (state_r == RAIL_SOFT_START) && ((waiting_r && !load) || target_below)
       && !released_r;
 
   // Telemetry averages
