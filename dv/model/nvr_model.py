@@ -33,9 +33,14 @@ GAIN_ONE = 4096
 
 # Current path
 ICODE_MAX = 1023
+IADC_INTERVAL_MAX = 16
 RAIL_CURRENT_DELAY = 4
 DEAD_ISOLATION_DELAY = 3
 LONE_AVERAGE_DELAY = 21
+
+# The stage enable is registered from the phase state of the cycle before, so at an isolation it
+# falls one cycle after the PWM stops
+ENABLE_LAG = 1
 
 # The specification does not say when a period average becomes the latest one. The design
 # description puts it 4 to 19 cycles after capture_valid, so an average whose peak was strobed
@@ -49,6 +54,9 @@ TELEM_LATEST = 8
 
 # A phase with no rise for this many periods may have had a skipped period
 SKIP_GAP = 1.3
+
+# Filter states kept when several fit the traced duties
+COMP_STATES_MAX = 64
 
 # Rail and phase states
 RAIL_OFF = 0
@@ -414,6 +422,7 @@ class PhaseTrack:
         self.valleys = {}
         self.average = Timeline(0)
         self.skip_open = False
+        self.skip_end = -NEVER
         self.run = None
         self.dead_open = -1
         self.periods = deque(maxlen=4)
@@ -461,7 +470,7 @@ class RailModel:
         self.period_change = None
         self.predicted_states = []
         self.predicted_commits = []
-        self.comp = CompensatorRail()
+        self.comps = [CompensatorRail()]
         self.droop = Timeline(0)
         self.next_banks = [0]
         self.free_at = -1000
@@ -553,6 +562,7 @@ class TraceModel:
         self.stage_fault = [0] * self.num_phases
         self.pwm = [(0, 0, 0)] * self.num_phases
         self.pwm_cycle = [0] * self.num_phases
+        self.drive_end = [0] * self.num_phases
         self.expect_isolation = {}
         self.member_due = {}
         self.expected_records = []
@@ -1211,7 +1221,7 @@ class TraceModel:
             rail.pending = kept
             rail.held = None
         if state == RAIL_SOFT_START and previous in (RAIL_OFF, RAIL_FAULT):
-            rail.comp.clear()
+            rail.comps = [CompensatorRail()]
             rail.droop.clear(0)
             rail.next_banks = [rail.bank_at(cycle)]
             rail.free_at = cycle
@@ -1232,7 +1242,7 @@ class TraceModel:
             rail.driving.set(cycle - 1, cycle + 2, 0)
             rail.above = rail.below = (0, 0)
         if state == RAIL_FAULT:
-            rail.comp.clear()
+            rail.comps = [CompensatorRail()]
         if state == RAIL_OFF:
             rail.crowbar = False
             self.set_prot(rail, PROT_NORMAL, cycle)
@@ -1426,25 +1436,34 @@ class TraceModel:
         check.ok(cycle == sample.traced_at, f"D @{cycle} rail {index}: duty traced {cycle - sample.start} cycles "
                  f"after its update start at {sample.start}, expected at {sample.traced_at}")
 
-        # Every setting the specification leaves open gives one candidate
+        # Every setting the specification leaves open gives one candidate per filter state. A duty
+        # held at a clamp often fits several of them, so we keep every state that fits and let
+        # later duties decide.
         candidates = []
-        for bank in sample.banks:
-            for droop in sample.droops:
-                for count in sample.counts:
-                    error = sat(sample.target - droop - sample.value, 16)
-                    trial = rail.comp.copy()
-                    result = trial.step(error, rail.coef[bank], sample.config, count)
-                    candidates.append((result, trial, bank, droop, count))
+        for comp in rail.comps:
+            for bank in sample.banks:
+                for droop in sample.droops:
+                    for count in sample.counts:
+                        error = sat(sample.target - droop - sample.value, 16)
+                        trial = comp.copy()
+                        result = trial.step(error, rail.coef[bank], sample.config, count)
+                        candidates.append((result, trial))
         match = [c for c in candidates if c[0].duty == value]
         if match:
-            result, state, bank, droop, count = match[0]
+            result = match[0][0]
             check.ok(True, "")
         else:
-            result, state, bank, droop, count = candidates[0]
+            result = candidates[0][0]
+            match = candidates[:1]
             check.ok(False, f"D @{cycle} rail {index}: duty {value}, expected {result.duty} "
                      f"(sample {sample.value} at {sample.entry}, T {sample.target}, D {sample.droops}, "
                      f"N {sample.counts}, e {result.error}, bank {sample.banks}, u {result.output})")
-        rail.comp = state
+        states = {}
+        for _, state in match:
+            states.setdefault((tuple(state.errors), tuple(state.outputs)), state)
+        if len(states) > COMP_STATES_MAX:
+            check.note(f"D @{cycle} rail {index}: {len(states)} filter states fit, kept {COMP_STATES_MAX}")
+        rail.comps = list(states.values())[:COMP_STATES_MAX]
         rail.duties.append((cycle, value, result.ontime, latency))
         if sample.ends_swap:
             rail.swap = cycle
@@ -1470,7 +1489,7 @@ class TraceModel:
             track = self.phases[phase]
             self.widen_for_skips(phase, cycle, period)
             average_low, average_high = track.average.at(cycle)
-            changing = any(edge is not None and abs(edge - cycle) <= 2
+            changing = any(edge is not None and abs(edge - cycle) <= 2 + ENABLE_LAG
                            for edge in (track.enable_fall, track.enable_rise, track.isolated_at))
             if changing:
                 low += min(0, average_low)
@@ -1515,8 +1534,73 @@ class TraceModel:
         self.check.ok(seen == expected, f"Q @{begin} rail {index}: requests at {seen[:12]} in the period "
                       f"from {begin} to {cycle}, expected {expected}")
 
+    def skip_starts(self, phase, cycle, period):
+        """Period starts of an aligned phase from its last pulse on, or None when the model cannot
+        place them (membership or P changed too recently, or the pulse is off its slot)."""
+        track = self.phases[phase]
+        index = self.phase_rail(phase)
+        if index >= self.num_rails or track.rise is None or track.fall is None or track.fall <= track.rise:
+            return None
+        rail = self.rails[index]
+        counted = rail.counted()
+        if rail.last_boundary is None or rail.members.get(phase) != "active" or \
+                rail.state not in (RAIL_SOFT_START, RAIL_RUN):
+            return None
+
+        # Phases are aligned again at most two periods of up to 5P/4 after N or P changes
+        settle = 3 * (period + (period >> 2))
+        changes = list(rail.members.changed.values())
+        if rail.period_change is not None:
+            changes.append(rail.period_change[0] + settle)
+        if any(change > track.rise - settle for change in changes):
+            return None
+
+        # Slot offset, and the rise checked against a centred pulse of the traced width
+        step = (period * (65536 // len(counted))) >> 16
+        offset = rail.last_boundary + counted.index(phase) * step
+        start = track.rise - (track.rise - offset) % period
+        width = track.fall - track.rise
+        if track.rise - start != (period >> 1) - (width + 1) // 2:
+            return None
+        return range(start + period, cycle + 1, period)
+
+    def skipped_averages(self, phase, cycle, period, since):
+        """Averages of the skipped periods that ended since the last pulse, each from the latest
+        sample at its end. True when they were placed, False when the model cannot place them."""
+        track = self.phases[phase]
+        starts = self.skip_starts(phase, cycle, period)
+        if starts is None or since != track.rise:
+            return False
+        latency = self.iadc_latency()
+        zero, gain = self.itrim(phase)
+        oldest = track.samples[0][0] if track.samples else NEVER
+
+        # The first start ends the pulsed period, later ones end skipped periods. An end is taken
+        # once every sample near it has been seen, and one whose average may already count
+        # before that leaves the phase to the wide bound.
+        for end in starts[1:]:
+            if end <= track.skip_end:
+                continue
+            if end + latency + 2 >= cycle:
+                if end + AVERAGE_EARLIEST <= cycle:
+                    return False
+                continue
+            near = [code for strobe, code, _ in track.samples if end - latency - 2 <= strobe <= end + latency + 2]
+            before = [code for strobe, code, _ in track.samples if strobe < end - latency - 2]
+            if not before or oldest >= end - latency - 2 - IADC_INTERVAL_MAX:
+                return False
+            codes = near + before[-1:]
+            if any(code in (0, ICODE_MAX) for code in codes):
+                return False
+            values = [current_average(code, code, zero, gain) for code in codes]
+            track.average.set(end + AVERAGE_EARLIEST, end + AVERAGE_LATEST + 1, min(values), max(values))
+            track.skip_end = end
+            track.skip_open = True
+        return True
+
     def widen_for_skips(self, phase, cycle, period, since=None, force=False):
-        """A phase that has not risen for a while may have ended skipped periods we cannot place."""
+        """A phase that has not risen for a while may have ended skipped periods. The model places
+        them when the phase is aligned, and otherwise takes every sample since as a candidate."""
         track = self.phases[phase]
         if not track.enable or self.isolated[phase]:
             return
@@ -1525,6 +1609,8 @@ class TraceModel:
             if not marks:
                 return
             since = max(marks)
+        if not force and self.skipped_averages(phase, cycle, period, since):
+            return
         if cycle - since <= SKIP_GAP * period and not force:
             return
         zero, gain = self.itrim(phase)
@@ -1887,7 +1973,9 @@ class TraceModel:
         for phase, track in enumerate(self.phases):
             if not track.enable or self.isolated[phase] or phase in self.expect_isolation:
                 continue
-            marks = [edge for edge in (track.last_strobe, track.enable_rise) if edge is not None]
+            # The phase woke one cycle before its enable rose
+            wake = None if track.enable_rise is None else track.enable_rise - ENABLE_LAG
+            marks = [edge for edge in (track.last_strobe, wake) if edge is not None]
             since = max(marks) if marks else self.reset_cycle
             if cycle - 1 > since + timeout:
                 self.isolate(phase, FAULT_IADC_TIMEOUT, since + timeout + 1, since + timeout + 6)
@@ -1902,6 +1990,8 @@ class TraceModel:
         before = self.pwm[phase]
         self.pwm[phase] = (high, low, enable)
         self.pwm_cycle[phase] = cycle
+        if (before[0] or before[1]) and not (high or low):
+            self.drive_end[phase] = cycle
         label = f"P @{cycle} phase {phase}"
         check.ok(not (high and low), f"{label}: high and low together")
         check.ok(enable or not (high or low), f"{label}: PWM driven with enable low")
@@ -1925,7 +2015,7 @@ class TraceModel:
         # Enable
         if enable and not before[2]:
             track.enable_rise = cycle
-            self.timeout_floor = min(self.timeout_floor, cycle + self.iadc_timeout())
+            self.timeout_floor = min(self.timeout_floor, cycle - ENABLE_LAG + self.iadc_timeout())
             track.average.clear(0)
             track.skip_open = False
             track.run = None
@@ -2060,7 +2150,7 @@ class TraceModel:
             self.set_driving(index, cycle - 1, cycle + 2)
             rail.undecided = None
             return
-        if self.phases[phase].dead_open >= cycle - DEAD_ISOLATION_DELAY:
+        if self.phases[phase].dead_open >= cycle - DEAD_ISOLATION_DELAY - ENABLE_LAG:
             self.check.note(f"P @{cycle} phase {phase}: isolated while the lone-clip rule was open, accepted")
             self.isolated[phase] = True
             self.phases[phase].cause = FAULT_DEAD
@@ -2127,7 +2217,7 @@ class TraceModel:
         state = data & 0x7
         label = f"R @{cycle} phase {phase} PH_STATUS 0x{data:x}"
         self.check.ok(data & ~0xF7 == 0, f"{label}: reserved bits set")
-        if self.isolation_near(word) or any(edge is not None and abs(edge - word) <= 3
+        if self.isolation_near(word) or any(edge is not None and abs(edge - word) <= 3 + ENABLE_LAG
                                             for edge in (track.enable_rise, track.enable_fall)):
             self.check.note(f"{label}: state changes around the read, not judged")
             return
@@ -2163,13 +2253,17 @@ class TraceModel:
                               f"{'add' if enable else 'shed'}")
                 del self.member_due[phase]
         for phase, (earliest, latest, cause) in list(self.expect_isolation.items()):
-            low = self.pwm[phase] == (0, 0, 0)
-            if low and self.pwm_cycle[phase] <= latest:
+            high, low, enable = self.pwm[phase]
+            fall = self.phases[phase].enable_fall
+            stopped = not (high or low) and self.drive_end[phase] <= latest
+            disabled = not enable and (fall is None or fall <= latest + ENABLE_LAG)
+            if stopped and disabled:
                 self.isolated[phase] = True
                 del self.expect_isolation[phase]
-            elif cycle > latest:
-                self.check.ok(low, f"isolation @{earliest} phase {phase} cause {cause}: still driving "
-                              f"{self.pwm[phase]} at {cycle}, due by {latest}")
+            elif cycle > latest + ENABLE_LAG:
+                self.check.ok(False, f"isolation @{earliest} phase {phase} cause {cause}: "
+                              f"{self.pwm[phase]} at {cycle}, PWM due off by {latest} and the enable by "
+                              f"{latest + ENABLE_LAG}")
                 self.isolated[phase] = True
                 del self.expect_isolation[phase]
         self.last_cycle = cycle

@@ -5,8 +5,8 @@ import sys
 
 sys.dont_write_bytecode = True
 
-from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, TraceModel, normalize, ontime_of, round20,
-                       sat, trim_voltage)
+from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, Sample, TraceModel, normalize, ontime_of,
+                       round20, sat, trim_voltage)
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -237,7 +237,7 @@ def test_registers():
 
 
 def pulsed_rail(codes, phase_ctrl=0x010404C0, level=0x006403E8, run=True, shed_from=None, extra=(), width=40,
-                ripple=0, dead=None, isolated=None):
+                ripple=0, dead=None, isolated=None, pulses=None):
     """Small-build rail 0 with every phase pulsing once a period at a current code per period.
 
     ITRIM is left at zero offset and unity gain, so each period average equals its code and the
@@ -260,6 +260,8 @@ def pulsed_rail(codes, phase_ctrl=0x010404C0, level=0x006403E8, run=True, shed_f
             if shed_from is not None and phase == 3 and base >= shed_from:
                 if base - 600 < shed_from:
                     lines.append(f"P {base} 3 0 0 0")
+                continue
+            if pulses is not None and number >= pulses:
                 continue
             lines.append(f"P {base + 280} {phase} 1 0 1")
             lines.append(f"P {base + 280 + width} {phase} 0 0 1")
@@ -304,18 +306,36 @@ def test_phase_rule():
 
 
 def test_dead_phase():
-    # Phase 1 shows no ripple. Its first peak is strobed at 492 (fall at 487), so it must be off
-    # from 495, with a dead-phase record.
+    # Phase 1 shows no ripple. Its first peak is strobed at 492 (fall at 487), so its PWM must be
+    # off from 495 and its enable low from 496, with a dead-phase record. The PWM is already off.
     extra = ["W 13 0x020 0x00010005 15 0"]
     lines = pulsed_rail([40] * 3, ripple=10, dead=1, extra=extra, isolated=1)
     lines = [line for line in lines if not (line.startswith("P ") and line.split()[2] == "1"
                                             and int(line.split()[1]) > 490)]
-    good = sorted(lines + ["P 495 1 0 0 0", "R 600 0x024 0x82010000 0"], key=lambda text: int(text.split()[1]))
-    expect(failures(good, 1, 4) == 0, "dead phase isolated 3 cycles after its peak")
-    late = sorted(lines + ["P 496 1 0 0 0"], key=lambda text: int(text.split()[1]))
+    good = sorted(lines + ["P 496 1 0 0 0", "R 600 0x024 0x82010000 0"], key=lambda text: int(text.split()[1]))
+    expect(failures(good, 1, 4) == 0, "dead phase isolated, enable low 4 cycles after its peak")
+    late = sorted(lines + ["P 497 1 0 0 0"], key=lambda text: int(text.split()[1]))
     expect(failures(late, 1, 4) >= 1, "a late isolation is found")
     healthy = pulsed_rail([40] * 3, ripple=10, extra=extra)
     expect(failures(healthy, 1, 4) == 0, "phases with ripple stay on")
+
+
+def test_skipped_periods():
+    # Every phase pulses in periods 0 to 4 and skips periods 5 to 9. Phase k's period m ends at
+    # 617 + 600 m + 150 k, and a skipped one takes the last sample before that, the code of period m
+    # for phase 0 and of period m + 1 for the others. From the boundary at 617 + 600 n with n >= 6
+    # on, each phase's latest average is that of its period n - 1.
+    codes = [100] * 6 + [110, 120, 130, 140]
+    lines = [line for line in pulsed_rail(codes, pulses=5) if not line.startswith("I ")]
+    currents = [200] + [400] * 5 + [codes[n - 1] + 3 * codes[n] for n in (6, 7, 8)]
+
+    def replay(values):
+        traced = [f"I {617 + n * 600 + 4} 0 {value}" for n, value in enumerate(values)]
+        return failures(sorted(lines + traced, key=lambda text: int(text.split()[1])), 1, 4)
+
+    expect(replay(currents) == 0, "rail current from skipped periods")
+    expect(replay(currents[:7] + [currents[7] + 1] + currents[8:]) == 1,
+           "a rail current one off after skipped periods is found")
 
 
 def test_trace_ends():
@@ -392,6 +412,28 @@ def test_sequencing():
     expect(count(start + run[:4] + off[:1]) == 1, "a missing off line is found")
 
 
+def test_filter_states():
+    # b0 of 1.0 and a1 of 1.0 make an integrator. The first sample fits a droop of 20 (y = 80 << 16)
+    # and of 30 (y = 70 << 16), and the boost holds both duties at DMAX. The second sample has
+    # e = 0 and no boost, so its duty of 280 fits only the second droop.
+    def replay(second_duty):
+        model = TraceModel(1, 4)
+        rail = model.rails[0]
+        rail.coef[0] = [1 << 20, 0, 0, 0, 1 << 20, 0, 0]
+        boosted = CompConfig(dmin=0, dmax=0x4000, boost_enable=1, boost_threshold=0, boost_shift=8, period=600)
+        plain = CompConfig(dmin=0, dmax=0x4000, period=600)
+        rail.pending.append(Sample(100, 104, 104, 1000, 1100, [20, 30], [12], [0], boosted, 119))
+        rail.pending.append(Sample(200, 204, 204, 1000, 1000, [0], [12], [0], plain, 219))
+        model.duty(119, 0, 0x4000)
+        model.duty(219, 0, second_duty)
+        return model.check
+
+    check = replay(280)
+    expect(check.failed == 0 and check.passed == 6, "a later duty picks the second of two fitting states")
+    expect(replay(320).failed == 0, "or the first")
+    expect(replay(300).failed == 1, "a duty that fits neither is found")
+
+
 def test_normalization():
     expect(normalize(100, 12) == 100 and normalize(-7, 12) == -7, "N = 12 leaves the error")
     expect(normalize(100, 4) == 300 and normalize(100, 0) == 1200, "N = 4 triples, N = 0 acts as 1")
@@ -407,8 +449,10 @@ def main():
     test_hold()
     test_registers()
     test_phase_rule()
+    test_skipped_periods()
     test_trace_ends()
     test_droop_timing()
+    test_filter_states()
     test_normalization()
     test_dead_phase()
     test_sequencing()

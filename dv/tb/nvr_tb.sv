@@ -99,6 +99,7 @@ module nvr_tb
   int vadc_latency[NUM_RAILS];
   logic vadc_answer[NUM_RAILS];
   logic vadc_external[NUM_RAILS];
+  logic vadc_idle[NUM_RAILS];
   logic vadc_inject_valid[NUM_RAILS];
   logic [11:0] vadc_inject_code[NUM_RAILS];
   int iadc_interval[NUM_PHASES];
@@ -137,7 +138,8 @@ module nvr_tb
       .i_inject_valid(vadc_inject_valid[r]),
       .i_inject_code (vadc_inject_code[r]),
       .o_valid       (vadc_valid[r]),
-      .o_data        (vadc_data[r])
+      .o_data        (vadc_data[r]),
+      .o_idle        (vadc_idle[r])
     );
   end
 

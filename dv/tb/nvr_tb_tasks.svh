@@ -388,8 +388,9 @@ task automatic write_bank(input int rail, input int bank, input int scale_num = 
        32'(k <= COEF_B3 ? rail_coef_set[rail][k] * scale_num / scale_den : rail_coef_set[rail][k]));
 endtask
 
-// Soft start over about 60,000 cycles, because the default coefficients track a faster ramp with
-// a lag that would leave the output below UV when the rail enters run
+// The default slew of 1748 (0.0267 codes per cycle) ramps a soft start from 0 V to the default
+// target of 1600 codes in about 60,000 cycles. We keep the ramp slow so that the output is close to
+// the target when the rail enters run, where UV is no longer masked.
 task automatic setup_rail(input int rail, input int period = 600, input int target = 1600, input int slew = 1748,
                           input int ov = 1800, input int uv = 1300);
   select_coefficients(rail, period);
@@ -421,6 +422,19 @@ task automatic inject_sample(input int rail, input int code);
   vadc_inject_valid[rail] <= 1'b1;
   @(posedge clk);
   vadc_inject_valid[rail] <= 1'b0;
+endtask
+
+// Hand a rail's ADC over to injected codes. We wait until no conversion is in flight, because the
+// ADC model drops one that is due after the hand-over, and its request would then stay unanswered
+// until it times out.
+task automatic take_vadc(input int rail);
+  int quiet;
+  quiet = 0;
+  while (quiet < 2) begin
+    @(posedge clk);
+    quiet = vadc_idle[rail] && !vadc_start[rail] ? quiet + 1 : 0;
+  end
+  vadc_external[rail] <= 1'b1;
 endtask
 
 // Window on the plant voltage around a code
@@ -499,10 +513,11 @@ task automatic settle_to_target(input int rail, input int limit, input string wh
   $display("rail %0d settled within 1%% in %0d cycles (%0.1f us) %s", rail, taken, real'(taken) / 600.0, where);
 endtask
 
-// After a soft start the tests wait 40,000 cycles (150,000 in the small build, whose lower sample
-// rate leaves a slower tail) and print when each enabled rail entered the 1% band for good. This
-// stays a fixed wait, because the soft start of the present coefficient sets takes 41,000 to 46,000
-// cycles to settle to 1%. An explicit length is a plain wait.
+// Fixed wait of 40,000 cycles, or 150,000 in a build with fewer than twelve phases, which samples
+// less often and settles more slowly. For each enabled rail it prints the cycle, counted from the
+// call, from which the output stayed within 1% of its target to the end of the wait. The tests call
+// it once the rail is in run, so the printed count starts there and not at the soft start. An
+// explicit length is a plain wait.
 task automatic settle(input int length = -1);
   int limit;
   real goal[NUM_RAILS];

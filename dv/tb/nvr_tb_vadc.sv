@@ -11,7 +11,8 @@ module nvr_tb_vadc
   input  logic        i_inject_valid,
   input  logic [11:0] i_inject_code,
   output logic        o_valid,
-  output logic [11:0] o_data
+  output logic [11:0] o_data,
+  output logic        o_idle
 );
 
   localparam int DEPTH = 8;
@@ -25,6 +26,11 @@ module nvr_tb_vadc
     for (int k = 0; k < DEPTH; k++) busy[k] = 1'b0;
     o_valid = 1'b0;
     o_data = '0;
+  end
+
+  always_comb begin
+    o_idle = 1'b1;
+    for (int k = 0; k < DEPTH; k++) if (busy[k]) o_idle = 1'b0;
   end
 
   function automatic logic [11:0] quantize(input real volts);
