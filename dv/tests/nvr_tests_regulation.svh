@@ -410,31 +410,71 @@ task automatic shed_to_minimum(input int period, input int debounce);
   settle_to_target(0, 60000, "after shedding", waited);
 endtask
 
+// Output extremes after the step, up to the first rail fault. The window stops reporting after
+// ten errors, so it cannot give them.
+logic step_watch = 1'b0;
+real step_lowest;
+real step_highest;
+
+always @(posedge clk) begin
+  if (step_watch && !irq) begin
+    if (u_plant.vout[0] < step_lowest) step_lowest = u_plant.vout[0];
+    if (u_plant.vout[0] > step_highest) step_highest = u_plant.vout[0];
+  end
+end
+
+// Step settings. DMAX goes from the sets' 25% to 50%, because at 25% twelve phases slew the
+// 360 A step too slowly to stay above UV. Boost adds duty on the raw error. Without it the duty
+// falls to 0 when the added phases start driving, since the normalized error then drops by the
+// phase ratio and the filter reads that as a fast recovery. A shift of 8 overshoots past OV at
+// 400 kHz on the small build for some positions of the step, so the shift is 6.
+localparam int STEP_DMAX = 32768;
+localparam int STEP_BOOST_SHIFT = 6;
+
 // Load step from 25% to 100% of the rating after shedding to PHASE_MIN, with the fast add set
 // to 1% of the target. The rail must stay inside its OV and UV codes and settle.
-task automatic shed_then_full_load(input int period);
+task automatic shed_then_full_load(input int period, input int boost_threshold);
+  logic [31:0] records[$];
   int taken;
   int count;
   shed_to_minimum(period, 4);
+  wr(rail_reg(0, RREG_PHASE_CTRL), managed_ctrl(1'b1, 4, managed_min(), NUM_PHASES));
   wr(rail_reg(0, RREG_FAST_ADD), (16 << 16) | 16);
+  wr(rail_reg(0, RREG_BOOST), (1 << 24) | (STEP_BOOST_SHIFT << 16) | boost_threshold);
+  wr(rail_reg(0, RREG_DUTY_LIMIT), STEP_DMAX << 16);
   commit(0);
   window(0, 1300, 1800);
   u_plant.set_load(0, PHASE_RATING * NUM_PHASES, 0.0);
+  step_lowest = 10.0;
+  step_highest = -10.0;
+  step_watch = 1'b1;
+
+  // Armed after the step, because the writes before it would move the step against the sample grid
+  arm_irq(1 << IRQ_RAIL_FAULT_LSB);
   settle_to_target(0, 60000, $sformatf("P %0d: after the step to the full rating", period), taken);
   cycles(20 * period);
   read_active_count(0, count);
   check(count == NUM_PHASES, $sformatf("P %0d: %0d phases at the full rating", period, count));
-  $display("P %0d: output between %0.4f and %0.4f V across the step", period, vout_min[0], vout_max[0]);
+  step_watch = 1'b0;
+  $display("P %0d: output between %0.4f and %0.4f V after the step, UV 0.6500 V, OV 0.9000 V", period,
+           step_lowest, step_highest);
   window_off(0);
+  read_log(records);
+  foreach (records[k])
+    $display("P %0d: fault record 0x%08h, code %0d", period, records[k], records[k][27:24]);
+  check(records.size() == 0, $sformatf("P %0d: %0d fault records after the step", period, records.size()));
   expect_state(0, RAIL_RUN, PROT_NORMAL, $sformatf("P %0d after the step", period));
 endtask
 
+// Boost threshold 100 codes at 400 kHz. The slow tail of the 400 kHz sets keeps the output a
+// little high for tens of microseconds after the step, and a boost that acts inside that tail
+// delays the 1% settling past its limit.
 task automatic test_shed_then_full_load_400k();
-  shed_then_full_load(1500);
+  shed_then_full_load(1500, 100);
 endtask
 
 task automatic test_shed_then_full_load_2m();
-  shed_then_full_load(300);
+  shed_then_full_load(300, 40);
 endtask
 
 // Enables of the rail's unused phases: cycle of each rise
@@ -482,6 +522,7 @@ task automatic test_fast_add_and_hold();
   end
 
   // With FAST_LEVEL 0 the low sample adds nothing
+  take_vadc(0);
   answer_codes(0, 1600 - LEVEL - 20, 1);
   cycles(2 * PERIOD);
   read_active_count(0, count);
@@ -490,7 +531,7 @@ task automatic test_fast_add_and_hold();
   // One sample LEVEL + 20 codes below the target
   wr(rail_reg(0, RREG_FAST_ADD), (HOLD << 16) | LEVEL);
   commit(0);
-  vadc_external[0] <= 1'b1;
+  take_vadc(0);
   @(posedge clk);
   while (!vadc_start[0]) @(posedge clk);
   cycles(5);
