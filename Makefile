@@ -4,8 +4,8 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 COVERAGE ?=
 TEST_JOBS ?= $(JOBS)
-# The coverage build compiles at -O0, because its largest C++ unit takes most of half an hour at -O1
-TEST_CXX_OPT ?= -O1
+# C++ optimization of the testbench model. Its test programs always compile at -O0 (dv/run_top.py).
+TEST_CXX_OPT ?= -O2
 FORMAL_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
 
@@ -20,19 +20,19 @@ PARAMS_large := -GNUM_RAILS=2 -GNUM_PHASES=12
 PARAMS_small := -GNUM_RAILS=1 -GNUM_PHASES=4
 BUILDS := large small
 
-.PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top coverage \
+.PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top coverage coverage-figures \
 	formal mutants mutants-draw synth area pnr gls clean
 
 all: lint elab test
 
-# Per-landing CI. The coverage run holds the only run of the tests. It runs alone because its two
-# testbench builds take most of the memory, and the proofs then run next to the mutants. Every
-# target runs even when an earlier one fails, so one run reports them all.
+# Per-landing CI. The coverage run holds the only run of the tests, and the proofs run beside it.
+# The mutants come last because their testbench builds would share the memory with the coverage
+# builds. Every target runs even when an earlier one fails, so one run reports them all.
 ci:
 	@status=0; \
 	$(MAKE) -k lint elab || status=1; \
-	$(MAKE) -k ci-checks-coverage || status=1; \
-	$(MAKE) -k -j2 -Otarget ci-checks-formal ci-checks-mutants || status=1; \
+	$(MAKE) -k -j2 -Otarget ci-checks-coverage ci-checks-formal || status=1; \
+	$(MAKE) -k ci-checks-mutants || status=1; \
 	exit $$status
 
 ci-checks-coverage:
@@ -83,9 +83,13 @@ test-units:
 test-top:
 	$(PYTHON) dv/run_top.py $(BUILD)/top --build large --build small -j $(TEST_JOBS) --cxx-opt=$(TEST_CXX_OPT) $(COVERAGE_FLAG)
 
-# The tests once more, built with coverage, then the merged figures against their targets
+# The tests once more, built with coverage, then the merged figures against their targets. The
+# figures are printed even when a test has failed.
 coverage:
-	$(MAKE) test BUILD=$(BUILD)/coverage COVERAGE=1 TEST_CXX_OPT=-O0
+	$(MAKE) test BUILD=$(BUILD)/coverage COVERAGE=1 || { $(MAKE) coverage-figures; exit 1; }
+	$(MAKE) coverage-figures
+
+coverage-figures:
 	$(PYTHON) scripts/coverage.py $(BUILD)/coverage
 
 # Every proof, each task in its own job
@@ -94,7 +98,8 @@ formal:
 
 # Deliberate one-line faults from the committed table, top-level rows on one gated build per size
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --out $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --out $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  --cxx-opt=$(TEST_CXX_OPT)
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth

@@ -5,8 +5,10 @@ import argparse
 import concurrent.futures
 import fnmatch
 import os
+import re
 import subprocess
 import sys
+import time
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -96,9 +98,7 @@ TESTS = [
     Test("irq_events", ("large", "small"), model=True),
     Test("irq_clear_meets_event", ("large", "small"), model=True),
     Test("telemetry", ("large", "small"), model=True),
-    Test("droop_and_boost", model=True,
-         known="in the soft start from 0 V the output runs about 200 codes above the ramp, boost acts on "
-               "the negative error, and the model and the compensator disagree from cycle 11,095 on"),
+    Test("droop_and_boost", model=True),
     Test("temperature_weighting", model=True),
     Test("iadc_clipped_averages_held", model=True),
     Test("shed_and_phase_loss_four", ("small",), model=True),
@@ -116,16 +116,13 @@ TESTS = [
     Test("iadc_clip_recovery", ("large", "small"), model=True),
     Test("ov_crowbar_vadc_silent_hiccup", ("large", "small"), model=True),
     Test("ov_crowbar_vadc_silent_latch", ("large", "small"), model=True),
-    Test("shed_then_full_load_400k", ("large", "small"), model=True, max_cycles=2_500_000,
-         known="the step to the full rating faults the rail as the model predicts, below UV at 0.648 V "
-               "(large) and past OV at 0.9004 V after the fast add (small), so the output is at 0 V in hiccup"),
-    Test("shed_then_full_load_2m", ("large", "small"), model=True,
-         known="the step to the full rating takes the output below UV (0.648 V large, 0.6497 V small) and "
-               "the rail hiccups as the model predicts"),
-    Test("fast_add_and_hold", model=True),
-    Test("fast_add_and_hold", ("small",), model=True,
-         known="the phases come on about 26,000 cycles before the test's undershoot sample, so the test "
-               "sees no fast add at its strobe and the first shed comes one boundary after it"),
+    Test("shed_then_full_load_400k", ("large",), model=True, max_cycles=2_500_000,
+         known="an added phase starts at its slot offset with a centred pulse, so at 400 kHz its first "
+               "pulse comes 1.2 to 2.9 us after the step and the output falls below UV (0.599 V) as the "
+               "model predicts. A larger DMAX overshoots past OV."),
+    Test("shed_then_full_load_400k", ("small",), model=True, max_cycles=2_500_000),
+    Test("shed_then_full_load_2m", ("large", "small"), model=True),
+    Test("fast_add_and_hold", ("large", "small"), model=True),
     Test("sized_add", ("large", "small"), model=True),
     Test("cover_skip_modes", model=True),
     Test("cover_commit_during_swap", model=True),
@@ -169,24 +166,75 @@ def memory_jobs():
     return max(1, pages // (5 << 30))
 
 
+# Each test program is one coroutine of up to 160,000 lines of C++. The compiler takes most of half
+# an hour over one of them above -O0, so the files that hold them are compiled at -O0 and the rest of
+# the model at the optimization asked for. Grouping of the C++ files is off (Verilator groups them by
+# default when it builds with -j), because a group would compile a program at the flags of the group.
+PROGRAM_OPT = "-O0"
+PROGRAM_LINES = 2000
+COROUTINE = re.compile(r"^VlCoroutine \w+___eval_initial__\w+\(.*\) \{$")
+
+
+def program_objects(obj):
+    """Object files of the C++ sources that define a long initial-block coroutine."""
+    objects = []
+    for source in sorted(obj.glob("*.cpp")):
+        start = None
+        for number, line in enumerate(source.read_text().splitlines()):
+            if start is not None and line == "}":
+                if number - start > PROGRAM_LINES:
+                    objects.append(source.with_suffix(".o").name)
+                    break
+                start = None
+            elif COROUTINE.match(line):
+                start = number
+    return objects
+
+
+def bench_coverage_off(obj):
+    """Verilator control file that leaves the testbench's own lines and branches uncounted. Only
+    the RTL's lines and branches are judged, and the counters in the test programs add about half
+    to their C++. The cover points keep their file."""
+    kept = DV / "tb" / "nvr_tb_cover.sv"
+    files = sorted((DV / "tb").glob("*.sv*")) + sorted((DV / "tests").glob("*.svh"))
+    path = obj / "nvr_bench_coverage.vlt"
+    path.write_text("`verilator_config\n" + "".join(
+        f'coverage_off -file "*/{source.relative_to(ROOT)}"\n' for source in files if source != kept))
+    return path
+
+
 def build(build_dir, name, jobs, cxx_opt="-O1"):
     rails, phases = BUILDS[name]
     obj = build_dir / (f"{name}_coverage" if coverage else name)
     obj.mkdir(parents=True, exist_ok=True)
     # Registers without a reset start from random values in every run
     command = [
-        "verilator", "--binary", "--timing", "--assert", "-O2",
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O2",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--x-initial", "unique", "--x-assign", "unique",
         f"-GNUM_RAILS={rails}", f"-GNUM_PHASES={phases}",
         "--top-module", "nvr_tb", "-Mdir", str(obj), "-o", "nvr_tb",
-        "--output-split", "20000", "--output-groups", "24", "-j", str(jobs),
-        "-CFLAGS", cxx_opt,
+        "--output-split", "20000", "--output-groups", "0", "-j", str(jobs),
         f"-I{ROOT / 'rtl'}", f"-I{DV / 'tb'}", f"-I{DV / 'tests'}", "-y", str(ROOT / "rtl"),
-    ] + (COVERAGE_FLAGS if coverage else []) + [str(p) for p in sources()]
+    ] + (COVERAGE_FLAGS + [str(bench_coverage_off(obj))] if coverage else []) + [str(p) for p in sources()]
     log = obj / "build.log"
     with open(log, "w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            # Program files take the flags and precompiled header of the slow files, because a
+            # header precompiled at another optimization level is refused
+            wrapper = obj / "nvr_build.mk"
+            rules = "include Vnvr_tb.mk\n"
+            programs = " ".join(program_objects(obj))
+            if programs:
+                rules += (f"{programs}: override OPT_FAST = $(OPT_SLOW)\n"
+                          f"{programs}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
+                          f"{programs}: $(VK_PCH_H).slow.gch\n")
+            wrapper.write_text(rules)
+            result = subprocess.run(
+                ["make", "-C", str(obj), "-f", wrapper.name, "-j", str(jobs), f"OPT_FAST={cxx_opt}",
+                 f"OPT_SLOW={PROGRAM_OPT}", f"OPT_GLOBAL={cxx_opt}"],
+                stdout=handle, stderr=subprocess.STDOUT)
     if result.returncode != 0:
         print(f"build {name} failed, see {log}")
         print(log.read_text()[-3000:])
@@ -202,7 +250,23 @@ def test_seed(test):
     return SEED
 
 
+def read_times(build_dir):
+    """Seconds of every run of the last call in this folder, by tag."""
+    path = build_dir / "times.txt"
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            tag, seconds = line.split()
+            times[tag] = float(seconds)
+    return times
+
+
+def write_times(build_dir, times):
+    (build_dir / "times.txt").write_text("".join(f"{tag} {seconds:.1f}\n" for tag, seconds in sorted(times.items())))
+
+
 def run_one(binary, build_dir, build_name, test):
+    start = time.monotonic()
     rails, phases = BUILDS[build_name]
     tag = f"{test.name}.{build_name}"
     out = build_dir / "runs"
@@ -231,7 +295,7 @@ def run_one(binary, build_dir, build_name, test):
         if compare.returncode != 0:
             passed = False
             notes += ["model: " + line for line in (compare.stdout + compare.stderr).splitlines()[:12]]
-    return tag, passed, notes
+    return tag, passed, notes, time.monotonic() - start
 
 
 def rail0_lines(path, phases):
@@ -308,27 +372,40 @@ def main():
     args.build_dir.mkdir(parents=True, exist_ok=True)
     results = []
 
-    # Both testbenches compile at once, because the build takes longer than the tests
+    # Both testbenches compile at once. A build's runs start as soon as it ends, in one pool with
+    # the other build's runs, longest first by the times of the last run in this folder.
+    build_dir = args.build_dir.resolve()
     needed = [name for name in builds if any(name in t.builds for t in selected)]
     share = max(1, min(args.jobs, memory_jobs()) // max(1, len(needed)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(needed))) as pool:
-        binaries = dict(zip(needed, pool.map(lambda name: build(args.build_dir.resolve(), name, share, args.cxx_opt), needed)))
+    last = read_times(build_dir)
+    built = []
+    runs = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(needed))) as builders, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
+        started = {builders.submit(build, build_dir, name, share, args.cxx_opt): name for name in needed}
+        for future in concurrent.futures.as_completed(started):
+            build_name = started[future]
+            binary = future.result()
+            tests = [t for t in selected if build_name in t.builds]
+            if binary is None:
+                results += [report(t, f"{t.name}.{build_name}", False, ["build failed"]) for t in tests]
+                continue
+            built.append(build_name)
+            singles = [t for t in tests if not t.pair]
+            singles.sort(key=lambda t: -last.get(f"{t.name}.{build_name}", float("inf")))
+            for test in singles:
+                runs[runners.submit(run_one, binary, build_dir, build_name, test)] = test
+        times = {}
+        for future in concurrent.futures.as_completed(runs):
+            tag, passed, notes, seconds = future.result()
+            times[tag] = seconds
+            results.append(report(runs[future], tag, passed, notes))
+    write_times(build_dir, {**last, **times})
 
-    for build_name in needed:
-        tests = [t for t in selected if build_name in t.builds]
-        binary = binaries[build_name]
-        if binary is None:
-            results += [report(t, f"{t.name}.{build_name}", False, ["build failed"]) for t in tests]
-            continue
-        singles = [t for t in tests if not t.pair]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(run_one, binary, args.build_dir.resolve(), build_name, t): t for t in singles}
-            for future in concurrent.futures.as_completed(futures):
-                tag, passed, notes = future.result()
-                results.append(report(futures[future], tag, passed, notes))
-        for test in tests:
-            if test.pair:
-                tag, passed, notes = run_pair(args.build_dir.resolve(), build_name, test)
+    for build_name in built:
+        for test in selected:
+            if test.pair and build_name in test.builds:
+                tag, passed, notes = run_pair(build_dir, build_name, test)
                 results.append(report(test, tag, passed, notes))
 
     passed = [tag for tag, outcome in results if outcome == "PASS"]

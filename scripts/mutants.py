@@ -532,6 +532,30 @@ def add_selector(path):
     return False
 
 
+PROGRAM = re.compile(r"^`NVR_TEST\((\w+)\)\s*$")
+
+
+def keep_programs(tree, benches):
+    """Remove from a copy every test program that none of its runs selects. The test programs are
+    nearly all of the testbench C++, and a test runs the same code with the others gone."""
+    kept = set()
+    for path in sorted((tree / "dv" / "tests").glob("*.svh")):
+        lines = path.read_text().splitlines(keepends=True)
+        remaining = []
+        for text in lines:
+            match = PROGRAM.match(text.strip())
+            if match and match.group(1) not in benches:
+                continue
+            if match:
+                kept.add(match.group(1))
+            remaining.append(text)
+        if len(remaining) != len(lines):
+            path.write_text("".join(remaining))
+    missing = sorted(set(benches) - kept)
+    if missing:
+        raise RuntimeError("no test program for " + ", ".join(missing))
+
+
 def gated_tree(rows, tree):
     """Every gateable top-level row in one copy. Returns the rows gated, with their lines, and the
     rows that need a copy of their own, with the reason."""
@@ -591,7 +615,7 @@ def simulate(args):
     test = dataclasses.replace(tests[0], plusargs=tests[0].plusargs + [f"+NVR_MUTANT={args.mutant}"], known="")
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    tag, passed, notes = run_top.run_one(Path(args.binary).resolve(), out, args.size, test)
+    tag, passed, notes = run_top.run_one(Path(args.binary).resolve(), out, args.size, test)[:3]
     print(f"{'PASS' if passed else 'FAIL'} {tag}")
     for note in notes:
         print(f"    {note}")
@@ -668,6 +692,8 @@ def run_one(row, out, timeout, cxx_opt):
     if kind == "unit":
         command = UNIT_TEST.format(build=build, name=name)
     else:
+        tests = load_run_top(out / "source").TESTS
+        keep_programs(tree, {test.bench or test.name for test in tests if test.name == name})
         command = TOP_TEST.format(python=sys.executable, build=build, size=size, cxx_opt=cxx_opt, name=name)
     code, output, elapsed = run_command(command, tree, timeout)
     (out / row["id"] / "run.log").write_text(output)
@@ -751,6 +777,9 @@ def run(args):
     top_rows = [row for row in selected if sizes.get(row["id"])]
     copy_tree(out / "source", out / "gated" / "tree")
     gated, alone = gated_tree(top_rows, out / "gated" / "tree")
+    source_tests = load_run_top(out / "source").TESTS
+    names = {row["test"].split(":", 1)[1] for row in top_rows if row["id"] in gated}
+    keep_programs(out / "gated" / "tree", {test.bench or test.name for test in source_tests if test.name in names})
     for identifier, reason in sorted(alone.items()):
         print(f"{identifier} runs on its own copy: {reason}")
     builds = sorted({sizes[row["id"]] for row in top_rows}, key=lambda size: size != "large")
