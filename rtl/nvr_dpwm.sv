@@ -23,7 +23,6 @@ module nvr_dpwm
     input logic         [ NUM_RAILS-1:0][ONTIME_W-1:0] i_ontime,
     input logic signed  [NUM_PHASES-1:0][  TRIM_W-1:0] i_share_trim,
     input phase_state_e [NUM_PHASES-1:0]               i_phase_state,
-    input phase_state_e [NUM_PHASES-1:0]               i_phase_state_nxt,
     input logic         [NUM_PHASES-1:0][PERIOD_W-1:0] i_phase_offset,
     input logic         [NUM_PHASES-1:0]               i_isolated,
     input logic         [NUM_PHASES-1:0]               i_oc_cut,
@@ -134,7 +133,6 @@ module nvr_dpwm
         .i_fresh_fall_start(fresh_fall_start[rail_sel]),
         .i_share_trim      (i_share_trim[phase]),
         .i_phase_state     (i_phase_state[phase]),
-        .i_phase_state_nxt (i_phase_state_nxt[phase]),
         .i_phase_offset    (i_phase_offset[phase]),
         .i_isolated        (i_isolated[phase]),
         .i_oc_cut          (i_oc_cut[phase]),
@@ -202,7 +200,10 @@ module nvr_dpwm
         !(o_pwm_high[phase] && o_pwm_low[phase]));
     a_isolated_off :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_isolated[phase] |=> !o_pwm_high[phase] && !o_pwm_low[phase] && !o_stage_en[phase]);
+      i_isolated[phase] |=> !o_pwm_high[phase] && !o_pwm_low[phase]);
+    a_isolated_enable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_phase_state[phase] == PHASE_ISOLATED) |=> !o_stage_en[phase]);
   end
 `endif
 

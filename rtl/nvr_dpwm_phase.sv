@@ -31,7 +31,6 @@ module nvr_dpwm_phase
     // Phase inputs
     input logic signed  [  TRIM_W-1:0] i_share_trim,
     input phase_state_e                i_phase_state,
-    input phase_state_e                i_phase_state_nxt,
     input logic         [PERIOD_W-1:0] i_phase_offset,
     input logic                        i_isolated,
     input logic                        i_oc_cut,
@@ -191,8 +190,8 @@ module nvr_dpwm_phase
   // Soft start mode, taken with the rail state at the period start
   assign soft_now = start_now ? i_soft_rising : soft_period_r;
 
-  // A shed period drives nothing in its last count, because a take-back in that cycle keeps the
-  // enable high and must not release a rise that the next state cuts at once
+  // A shed period drives nothing in its last count, so a phase taken back in that cycle never
+  // releases a rise that the end of the shed would cut at once
   assign drive = running_r && rail_drives && member && !isolate && !shed_end;
 
   // Period start and end
@@ -397,29 +396,35 @@ module nvr_dpwm_phase
     end
   end
 
-  // Stage enable of a phase in the given state, in priority order
-  function automatic logic enable_for(input phase_state_e state);
-    if (isolate) begin
-      return 1'b0;
-    end else if (i_prot_state == PROT_CROWBAR) begin
-      return enable_r;
-    end else if (i_rail_state != RAIL_OFF) begin
-      return (state == PHASE_WAKE) || (state == PHASE_ACTIVE) ||
-          ((state == PHASE_SHED) && !shed_finished_nxt);
-    end
-    return 1'b0;
-  endfunction
-
   // Stage enable and outputs in priority order
   always_comb begin
     shed_finished_nxt = (i_phase_state == PHASE_SHED) && (shed_finished_r || shed_end);
 
-    enable_nxt = enable_for(i_phase_state_nxt);
+    // The enable register takes the registered phase state only, so the update path of nvr_phase
+    // ends at its own state register. An isolated phase therefore keeps its enable one cycle past
+    // its PWM, which lets its replacement's enable rise in the same cycle as it falls.
+    if (i_phase_state == PHASE_ISOLATED) begin
+      enable_nxt = 1'b0;
+    end else if (i_prot_state == PROT_CROWBAR) begin
+      enable_nxt = enable_r;
+    end else if (i_rail_state != RAIL_OFF) begin
+      enable_nxt = (i_phase_state == PHASE_WAKE) || (i_phase_state == PHASE_ACTIVE) ||
+          (i_phase_state == PHASE_SHED);
+    end else begin
+      enable_nxt = 1'b0;
+    end
 
-    // The edge logic is gated by the same rule on the present state, which keeps the long path
-    // from nvr_phase out of it. The output registers also take the enable itself, so a phase
-    // never drives without it, whatever the next state says.
-    drive_enable = enable_for(i_phase_state);
+    // The edge logic stops at once on isolation and at the end of a shed period
+    if (isolate) begin
+      drive_enable = 1'b0;
+    end else if (i_prot_state == PROT_CROWBAR) begin
+      drive_enable = enable_r;
+    end else if (i_rail_state != RAIL_OFF) begin
+      drive_enable = (i_phase_state == PHASE_WAKE) || (i_phase_state == PHASE_ACTIVE) ||
+          ((i_phase_state == PHASE_SHED) && !shed_finished_nxt);
+    end else begin
+      drive_enable = 1'b0;
+    end
 
     high_nxt = 1'b0;
     if (drive_enable && drive) begin
@@ -619,6 +624,7 @@ module nvr_dpwm_phase
   logic [DEAD_W-1:0] dead_r;
   logic crowbar_r;
   logic first_pulse_r;
+  logic state_enable_r;
 
   // Reference lengths for the timing checks, counted from the outputs
   always_ff @(posedge i_clk) begin
@@ -632,6 +638,7 @@ module nvr_dpwm_phase
       dead_r           <= '0;
       crowbar_r        <= 1'b0;
       first_pulse_r    <= 1'b0;
+      state_enable_r   <= 1'b0;
     end else begin
       forced_r <= i_oc_cut || !drive || !enable_nxt;
       pulse_length_r <= high_r ? ((&pulse_length_r) ? pulse_length_r : pulse_length_r + 1'b1) : '0;
@@ -643,6 +650,8 @@ module nvr_dpwm_phase
       dead_r <= i_dead_time;
       crowbar_r <= i_prot_state == PROT_CROWBAR;
       first_pulse_r <= o_stage_en && (first_pulse_r || o_pwm_high);
+      state_enable_r <= (i_rail_state != RAIL_OFF) && ((i_phase_state == PHASE_WAKE) ||
+          (i_phase_state == PHASE_ACTIVE) || (i_phase_state == PHASE_SHED));
     end
   end
 
@@ -670,10 +679,17 @@ module nvr_dpwm_phase
       o_pwm_high
   ) |-> off_length_r >= (HIGH_GAP_W + 1)'(min_off_r));
 
-  // Isolation turns everything off in the next cycle
+  // Isolation turns the PWM off in the next cycle and the enable one cycle after the state shows it
   a_isolated_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) isolate |=> !o_pwm_high && !o_pwm_low);
+  a_isolated_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    isolate |=> !o_pwm_high && !o_pwm_low && !o_stage_en);
+    (i_phase_state == PHASE_ISOLATED) |=> !o_stage_en);
+
+  // Outside the crowbar the enable is the phase state of the cycle before
+  a_enable_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !crowbar_r |-> (o_stage_en == state_enable_r));
 
   // Outputs off without enable
   a_enable :
@@ -702,10 +718,10 @@ module nvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_prot_state == PROT_CROWBAR && !o_stage_en |-> !enable_nxt);
 
-  // Shed completion stops the phase, and only the crowbar or a take-back keeps its enable
+  // Shed completion stops the phase, and only the crowbar drives it low
   a_shed_done_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_shed_done |-> !o_running && (!o_stage_en || crowbar_r || (i_phase_state != PHASE_SHED)));
+      o_shed_done |-> !o_running && !o_pwm_high && (!o_pwm_low || crowbar_r));
 `endif
 
 endmodule

@@ -30,7 +30,6 @@ module nvr_phase
     input  logic         [NUM_PHASES-1:0]                 i_phase_running,
     input  logic         [NUM_PHASES-1:0]                 i_shed_done,
     output phase_state_e [NUM_PHASES-1:0]                 o_phase_state,
-    output phase_state_e [NUM_PHASES-1:0]                 o_phase_state_nxt,
     output logic         [NUM_PHASES-1:0][  PERIOD_W-1:0] o_phase_offset,
     output logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] o_active_count,
     output logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] o_assigned_count,
@@ -258,10 +257,6 @@ module nvr_phase
   assign o_healthy_count = healthy_count_r;
   assign o_no_phase = no_phase_r;
   assign o_drive_count = drive_count_r;
-
-  // The modulators register their stage enables from the state a phase takes at the next edge,
-  // so an isolated phase and the phase that replaces it change their enables in the same cycle.
-  assign o_phase_state_nxt = state_nxt;
 
 `ifndef SYNTHESIS
   // Rail view one cycle back, the cycle of the update

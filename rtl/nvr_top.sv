@@ -102,7 +102,6 @@ module nvr_top
 
   // Phase management
   phase_state_e [NUM_PHASES-1:0]                 phase_state;
-  phase_state_e [NUM_PHASES-1:0]                 phase_state_nxt;
   logic         [NUM_PHASES-1:0][  PERIOD_W-1:0] phase_offset;
   logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] active_count;
   logic         [ NUM_RAILS-1:0][   COUNT_W-1:0] assigned_count;
@@ -312,7 +311,6 @@ module nvr_top
       .i_phase_running     (phase_running),
       .i_shed_done         (shed_done),
       .o_phase_state       (phase_state),
-      .o_phase_state_nxt   (phase_state_nxt),
       .o_phase_offset      (phase_offset),
       .o_active_count      (active_count),
       .o_assigned_count    (assigned_count),
@@ -327,35 +325,34 @@ module nvr_top
       .NUM_RAILS (NUM_RAILS),
       .NUM_PHASES(NUM_PHASES)
   ) u_dpwm (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rail_cfg       (rail_cfg),
-      .i_commit         (commit),
-      .i_rail_state     (rail_state),
-      .i_prot_state     (prot_state),
-      .i_soft_rising    (soft_rising),
-      .i_phase_rail     (phase_rail),
-      .i_ontime         (ontime),
-      .i_share_trim     (share_trim),
-      .i_phase_state    (phase_state),
-      .i_phase_state_nxt(phase_state_nxt),
-      .i_phase_offset   (phase_offset),
-      .i_isolated       (isolated),
-      .i_oc_cut         (oc_cut),
-      .o_boundary       (boundary),
-      .o_master_count   (master_count),
-      .o_period_settled (period_settled),
-      .o_phase_start    (phase_start),
-      .o_phase_skipped  (phase_skipped),
-      .o_phase_rise     (phase_rise),
-      .o_phase_fall     (phase_fall),
-      .o_phase_high     (phase_high),
-      .o_phase_blank    (phase_blank),
-      .o_phase_running  (phase_running),
-      .o_shed_done      (shed_done),
-      .o_pwm_high       (o_pwm_high),
-      .o_pwm_low        (o_pwm_low),
-      .o_stage_en       (o_stage_en)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rail_cfg      (rail_cfg),
+      .i_commit        (commit),
+      .i_rail_state    (rail_state),
+      .i_prot_state    (prot_state),
+      .i_soft_rising   (soft_rising),
+      .i_phase_rail    (phase_rail),
+      .i_ontime        (ontime),
+      .i_share_trim    (share_trim),
+      .i_phase_state   (phase_state),
+      .i_phase_offset  (phase_offset),
+      .i_isolated      (isolated),
+      .i_oc_cut        (oc_cut),
+      .o_boundary      (boundary),
+      .o_master_count  (master_count),
+      .o_period_settled(period_settled),
+      .o_phase_start   (phase_start),
+      .o_phase_skipped (phase_skipped),
+      .o_phase_rise    (phase_rise),
+      .o_phase_fall    (phase_fall),
+      .o_phase_high    (phase_high),
+      .o_phase_blank   (phase_blank),
+      .o_phase_running (phase_running),
+      .o_shed_done     (shed_done),
+      .o_pwm_high      (o_pwm_high),
+      .o_pwm_low       (o_pwm_low),
+      .o_stage_en      (o_stage_en)
   );
 
   // Stage fault flags are asynchronous pins
@@ -431,7 +428,10 @@ module nvr_top
         !(o_pwm_high[phase] && o_pwm_low[phase]));
     a_isolated_off :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      isolated[phase] |=> !o_pwm_high[phase] && !o_pwm_low[phase] && !o_stage_en[phase]);
+      isolated[phase] |=> !o_pwm_high[phase] && !o_pwm_low[phase]);
+    a_isolated_enable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      isolated[phase] |=> ##1 !o_stage_en[phase]);
   end
 `endif
 

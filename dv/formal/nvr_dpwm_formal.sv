@@ -23,7 +23,6 @@ module nvr_dpwm_formal
     input logic         [ NUM_RAILS-1:0][ONTIME_W-1:0] i_ontime,
     input logic signed  [NUM_PHASES-1:0][  TRIM_W-1:0] i_share_trim,
     input phase_state_e [NUM_PHASES-1:0]               i_phase_state,
-    input phase_state_e [NUM_PHASES-1:0]               i_phase_state_nxt,
     input logic         [NUM_PHASES-1:0][PERIOD_W-1:0] i_phase_offset,
     input logic         [NUM_PHASES-1:0]               i_isolated,
     input logic         [NUM_PHASES-1:0]               i_oc_cut
@@ -54,35 +53,34 @@ module nvr_dpwm_formal
       .NUM_RAILS (NUM_RAILS),
       .NUM_PHASES(NUM_PHASES)
   ) u_dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rail_cfg       (i_rail_cfg),
-      .i_commit         (i_commit),
-      .i_rail_state     (i_rail_state),
-      .i_prot_state     (i_prot_state),
-      .i_soft_rising    (i_soft_rising),
-      .i_phase_rail     (i_phase_rail),
-      .i_ontime         (i_ontime),
-      .i_share_trim     (i_share_trim),
-      .i_phase_state    (i_phase_state),
-      .i_phase_state_nxt(i_phase_state_nxt),
-      .i_phase_offset   (i_phase_offset),
-      .i_isolated       (i_isolated),
-      .i_oc_cut         (i_oc_cut),
-      .o_boundary       (boundary),
-      .o_master_count   (master_count),
-      .o_period_settled (period_settled),
-      .o_phase_start    (phase_start),
-      .o_phase_skipped  (phase_skipped),
-      .o_phase_rise     (phase_rise),
-      .o_phase_fall     (phase_fall),
-      .o_phase_high     (phase_high),
-      .o_phase_blank    (phase_blank),
-      .o_phase_running  (phase_running),
-      .o_shed_done      (shed_done),
-      .o_pwm_high       (pwm_high),
-      .o_pwm_low        (pwm_low),
-      .o_stage_en       (stage_en)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rail_cfg      (i_rail_cfg),
+      .i_commit        (i_commit),
+      .i_rail_state    (i_rail_state),
+      .i_prot_state    (i_prot_state),
+      .i_soft_rising   (i_soft_rising),
+      .i_phase_rail    (i_phase_rail),
+      .i_ontime        (i_ontime),
+      .i_share_trim    (i_share_trim),
+      .i_phase_state   (i_phase_state),
+      .i_phase_offset  (i_phase_offset),
+      .i_isolated      (i_isolated),
+      .i_oc_cut        (i_oc_cut),
+      .o_boundary      (boundary),
+      .o_master_count  (master_count),
+      .o_period_settled(period_settled),
+      .o_phase_start   (phase_start),
+      .o_phase_skipped (phase_skipped),
+      .o_phase_rise    (phase_rise),
+      .o_phase_fall    (phase_fall),
+      .o_phase_high    (phase_high),
+      .o_phase_blank   (phase_blank),
+      .o_phase_running (phase_running),
+      .o_shed_done     (shed_done),
+      .o_pwm_high      (pwm_high),
+      .o_pwm_low       (pwm_low),
+      .o_stage_en      (stage_en)
   );
 
   // Reset in the first cycle, checks from the cycle after. The solver starts from any state, so
@@ -131,6 +129,7 @@ module nvr_dpwm_formal
     logic                low_r;
     logic                forced_r;
     logic                isolated_r;
+    logic                isolated_state_r;
     logic                first_pulse_r;
     logic [LENGTH_W-1:0] high_length_r;
     logic [LENGTH_W-1:0] high_gap_r;
@@ -157,13 +156,10 @@ module nvr_dpwm_formal
       first_pulse_r <= i_rst_n && stage_en[phase] && (first_pulse_r || pwm_high[phase]);
       low_r <= pwm_low[phase];
       isolated_r <= i_isolated[phase] || (i_phase_state[phase] == PHASE_ISOLATED);
-      // The enable follows the next phase state, so a phase that leaves the driving states
-      // ends its pulse one cycle before its state shows it
+      isolated_state_r <= i_phase_state[phase] == PHASE_ISOLATED;
       forced_r   <= !i_rst_n || i_oc_cut[phase] || i_isolated[phase] ||
                     !((i_phase_state[phase] == PHASE_ACTIVE) ||
                       (i_phase_state[phase] == PHASE_SHED)) ||
-                    !((i_phase_state_nxt[phase] == PHASE_ACTIVE) ||
-                      (i_phase_state_nxt[phase] == PHASE_SHED)) ||
                     !((i_rail_state[0] == RAIL_SOFT_START) || (i_rail_state[0] == RAIL_RUN)) ||
                     (i_prot_state[0] != PROT_NORMAL);
     end
@@ -201,11 +197,14 @@ module nvr_dpwm_formal
                        (high_gap_r >= LENGTH_W'(min_off_r)));
     end
 
-    // An isolated phase is off with its enable low from the next cycle
+    // An isolated phase has its PWM off from the next cycle, and its enable low from the cycle
+    // after its state reads isolated
     if (CHECK == "all" || CHECK == "isolated_off") begin : g_isolated_off
       a_isolated_off :
       assert property (@(posedge i_clk) !checking_r || !isolated_r ||
-                       (!pwm_high[phase] && !pwm_low[phase] && !stage_en[phase]));
+                       (!pwm_high[phase] && !pwm_low[phase]));
+      a_isolated_enable :
+      assert property (@(posedge i_clk) !checking_r || !isolated_state_r || !stage_en[phase]);
     end
 
     // No low side after the enable rises until the first pulse, the crowbar excepted

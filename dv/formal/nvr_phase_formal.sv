@@ -24,9 +24,6 @@ module nvr_phase_formal
 );
 
   phase_state_e [NUM_PHASES-1:0]               phase_state;
-  /* verilator lint_off UNUSEDSIGNAL */
-  phase_state_e [NUM_PHASES-1:0]               phase_state_nxt;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [NUM_PHASES-1:0][PERIOD_W-1:0] phase_offset;
   logic         [ NUM_RAILS-1:0][ COUNT_W-1:0] active_count;
   logic         [ NUM_RAILS-1:0][ COUNT_W-1:0] assigned_count;
@@ -56,7 +53,6 @@ module nvr_phase_formal
       .i_phase_running     (i_phase_running),
       .i_shed_done         (i_shed_done),
       .o_phase_state       (phase_state),
-      .o_phase_state_nxt   (phase_state_nxt),
       .o_phase_offset      (phase_offset),
       .o_active_count      (active_count),
       .o_assigned_count    (assigned_count),

@@ -381,7 +381,7 @@ def main():
                      f"phase {phase}: start at {start}, master count {master_count(start)}, offset {offset}, "
                      f"not aligned two periods after the change at {change} ({segment(change)})")
 
-    # Shed: the phase finishes its period with its pulse, then goes off with its enable low
+    # Shed: the phase finishes its period with its pulse, then stops driving
     for cycle, phase in log["F"]:
         shed = [c for c, (state, _) in zip(states[phase].cycles, states[phase].values)
                 if state == PHASE_SHED and c <= cycle]
@@ -397,30 +397,23 @@ def main():
         check.ok(not [c for c in later if c > begin + 1 and c < cycle - 1],
                  f"phase {phase}: new period at {later} while shedding")
         after = outputs[phase].at(cycle + 1)
-        check.ok(after == (0, 0, 0), f"@{cycle} phase {phase}: {after} after shed done, expected off")
+        check.ok(after[:2] == (0, 0), f"@{cycle} phase {phase}: {after} after shed done, expected PWM off")
         rises = edges(phase, cycle + 1, cycle + 2000)["high_rise"]
         wake = [c for c, (state, _) in zip(states[phase].cycles, states[phase].values) if c > cycle]
         if wake:
             rises = [c for c in rises if c < wake[0]]
         check.ok(not rises, f"phase {phase}: pulse at {rises[:1]} after shed done")
 
-    # The stage enable follows the phase state in the same cycle, so it rises with waking or active
-    # and falls with off
+    # The stage enable is the phase state of the cycle before, high for waking, active and shedding
     present = (PHASE_WAKE, PHASE_ACTIVE, PHASE_SHED)
     enable_moves = 0
     for cycle, phase, state, _ in log["Q"]:
         previous = states[phase].at(cycle - 1)[0]
-        condition = rail.at(cycle - 1)
-        if previous == state or isolation[phase].at(cycle - 1) or condition[0] == RAIL_OFF or \
-                condition[1] == PROT_CROWBAR:
+        conditions = (rail.at(cycle - 1), rail.at(cycle))
+        if previous == state or any(c[0] == RAIL_OFF or c[1] == PROT_CROWBAR for c in conditions):
             continue
-        if state in (PHASE_WAKE, PHASE_ACTIVE) and previous not in present:
-            expected = (0, 1)
-        elif state == PHASE_OFF and previous in (PHASE_WAKE, PHASE_ACTIVE):
-            expected = (1, 0)
-        else:
-            continue
-        seen = (outputs[phase].at(cycle - 1)[2], outputs[phase].at(cycle)[2])
+        expected = (int(previous in present), int(state in present))
+        seen = (outputs[phase].at(cycle)[2], outputs[phase].at(cycle + 1)[2])
         check.ok(seen == expected, f"@{cycle} phase {phase}: enable {seen[0]} then {seen[1]} as the state moves "
                  f"from {previous} to {state}, expected {expected[0]} then {expected[1]}")
         enable_moves += 1
@@ -474,10 +467,13 @@ def main():
             continue
         release = [c for c, v in isolation[phase].changes(cycle + 1, end) if not v]
         last = release[0] if release else end
+        # PWM off in the next cycle, the enable one cycle later with the isolated state
         after = outputs[phase].at(cycle + 1)
-        changes_after = [v for c, v in outputs[phase].changes(cycle + 2, last) if v != (0, 0, 0)]
-        check.ok(after == (0, 0, 0) and not changes_after,
-                 f"@{cycle} phase {phase} isolated: outputs {after} next cycle, later {changes_after[:2]}")
+        settled = outputs[phase].at(cycle + 2)
+        changes_after = [v for c, v in outputs[phase].changes(cycle + 3, last) if v != (0, 0, 0)]
+        check.ok(after[:2] == (0, 0) and settled == (0, 0, 0) and not changes_after,
+                 f"@{cycle} phase {phase} isolated: outputs {after} next cycle, {settled} the cycle after, "
+                 f"later {changes_after[:2]}")
     for cycle, _, state, prot in log["Y"]:
         following = [c for c, _ in rail.changes(cycle + 1, end)]
         last = following[0] if following else end

@@ -40,35 +40,34 @@ module nvr_dpwm_tb;
       .NUM_RAILS (NUM_RAILS),
       .NUM_PHASES(NUM_PHASES)
   ) dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rail_cfg       (rail_cfg),
-      .i_commit         (commit),
-      .i_rail_state     (rail_state),
-      .i_prot_state     (prot_state),
-      .i_soft_rising    (soft_rising),
-      .i_phase_rail     (phase_rail),
-      .i_ontime         (ontime),
-      .i_share_trim     (share_trim),
-      .i_phase_state    (phase_state),
-      .i_phase_state_nxt(phase_state_nxt),
-      .i_phase_offset   (phase_offset),
-      .i_isolated       (isolated),
-      .i_oc_cut         (oc_cut),
-      .o_boundary       (boundary),
-      .o_master_count   (master_count),
-      .o_period_settled (period_settled),
-      .o_phase_start    (phase_start),
-      .o_phase_skipped  (phase_skipped),
-      .o_phase_rise     (phase_rise),
-      .o_phase_fall     (phase_fall),
-      .o_phase_high     (phase_high),
-      .o_phase_blank    (phase_blank),
-      .o_phase_running  (phase_running),
-      .o_shed_done      (shed_done),
-      .o_pwm_high       (pwm_high),
-      .o_pwm_low        (pwm_low),
-      .o_stage_en       (stage_en)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rail_cfg      (rail_cfg),
+      .i_commit        (commit),
+      .i_rail_state    (rail_state),
+      .i_prot_state    (prot_state),
+      .i_soft_rising   (soft_rising),
+      .i_phase_rail    (phase_rail),
+      .i_ontime        (ontime),
+      .i_share_trim    (share_trim),
+      .i_phase_state   (phase_state),
+      .i_phase_offset  (phase_offset),
+      .i_isolated      (isolated),
+      .i_oc_cut        (oc_cut),
+      .o_boundary      (boundary),
+      .o_master_count  (master_count),
+      .o_period_settled(period_settled),
+      .o_phase_start   (phase_start),
+      .o_phase_skipped (phase_skipped),
+      .o_phase_rise    (phase_rise),
+      .o_phase_fall    (phase_fall),
+      .o_phase_high    (phase_high),
+      .o_phase_blank   (phase_blank),
+      .o_phase_running (phase_running),
+      .o_shed_done     (shed_done),
+      .o_pwm_high      (pwm_high),
+      .o_pwm_low       (pwm_low),
+      .o_stage_en      (stage_en)
   );
 
   int cycle;
@@ -347,7 +346,6 @@ module nvr_dpwm_tb;
     repeat (4) wait_boundary();
     tick(600 / 4 * 2 + 30);
     set_isolated(2, 1'b1);
-    tick();
     set_phase(2, PHASE_ISOLATED, 0);
     repeat (3) wait_boundary();
     tick(290);
