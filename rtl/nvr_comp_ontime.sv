@@ -23,7 +23,8 @@ module nvr_comp_ontime
   /* verilator lint_on UNUSEDSIGNAL */
   logic [          ONTIME_W-1:0] ontime_r;
 
-  // The multiply runs every cycle, so a new duty and a new period are treated alike.
+  // The multiply runs every cycle, so a new duty and a new period are treated alike. The period is
+  // not registered first, because nvr_dpwm takes the on-time of a new P two cycles after the commit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       pp_lo_r  <= '0;

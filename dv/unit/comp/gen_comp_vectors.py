@@ -2,6 +2,7 @@
 """Stimulus and expected duties for the nvr_comp unit testbench, from the reference model."""
 
 import argparse
+import math
 import os
 import sys
 
@@ -247,15 +248,17 @@ def main():
     load_step = read_case(os.path.join(CASES, "load_step.txt"))
     windup = read_case(os.path.join(CASES, "clamp_windup.txt"))
     release = read_case(os.path.join(CASES, "load_release_full_scale.txt"))
+    six_phase = read_coefficients(os.path.join(CASES, "coef_s6_1m.txt"))
+    bank_s6 = [six_phase[name] for name in ("b0", "b1", "b2", "b3", "a1", "a2", "a3")]
 
     for run, with_rail_one in (("busy", True), ("idle", False)):
-        rails = [rail_zero(bank0, bank1, garbage, load_step, windup)]
+        rails = [rail_zero(bank0, bank1, garbage, load_step, windup, bank_s6)]
         if with_rail_one:
             rails.append(rail_one(bank0, bank1, garbage, release))
         write_run(args.out, run, rails)
 
 
-def rail_zero(bank0, bank1, garbage, load_step, windup):
+def rail_zero(bank0, bank1, garbage, load_step, windup, bank_s6):
     plan = RailPlan(0, 600, bank0, bank1)
     plan.write_bank(5, 0, bank0)
     plan.write_bank(5, 1, bank1)
@@ -291,6 +294,16 @@ def rail_zero(bank0, bank1, garbage, load_step, windup):
     cycle = plan.last_cycle + 100
     plan.set_cfg(cycle, dmax=0xE000)
     saturation(plan, cycle + 50)
+
+    # Soft start from 0 V on the six-phase set, with boost holding the duty at DMIN
+    cycle = plan.last_cycle + 100
+    plan.set_state(cycle, RAIL_OFF)
+    plan.write_bank(cycle + 10, 1, bank_s6)
+    plan.set_cfg(cycle + 20, dmin=0, dmax=0x4000, boost_en=1, thr=30, shift=4, droop=0x1000, period=600,
+                 bank=1)
+    plan.drive_count(cycle + 20, 6)
+    plan.set_state(cycle + 60, RAIL_SOFT_START)
+    boost_at_dmin(plan, cycle + 60)
     return plan
 
 
@@ -341,6 +354,26 @@ def busy_window(plan, cycle, value, target):
     plan.sample(after_held - 1, value + 6, target)
     plan.sample(free_after(rail, after_held), value - 1, target)
     plan.last_cycle = free_after(rail, after_held)
+
+
+def boost_at_dmin(plan, start):
+    """Output above a slow ramp for about 130 samples, so boost pins the duty at DMIN while the
+    history and the droop keep moving, as in a soft start from 0 V that overshoots."""
+    first = start + 26
+    sample_cycles = [first + 99 * k for k in range(200)]
+    boundaries = list(range(start + 600, sample_cycles[-1], 600))
+    for index, boundary in enumerate(boundaries):
+        plan.add(boundary, BOUNDARY)
+        load = round(1400 * math.sin(math.pi * index / 30)) if index < 30 else 100
+        current_cycle = boundary + 2
+        while any(0 <= c - current_cycle < 4 for c in sample_cycles):
+            current_cycle += 1
+        plan.current(current_cycle, load)
+    for k, cycle in enumerate(sample_cycles):
+        target = min(k * 2530 // 1000, 600)
+        value = 0 if k < 6 else round(490 * (1 - math.exp(-(k - 6) / 30)))
+        plan.sample(cycle, value, target)
+    plan.last_cycle = sample_cycles[-1]
 
 
 def saturation(plan, cycle):
