@@ -198,12 +198,16 @@ to soft start and holds the register at 0. The first sample that the compensator
 wait. We load it under exactly the compensator's acceptance rule (a ``vsample_valid`` in soft
 start with protection normal), so the two cannot disagree about which sample is the first. The
 compensator reads ``o_target`` in the hand-over cycle, one cycle before the register could hold
-the sample, so in that cycle the step logic and ``o_target`` take the sample through a bypass mux
-(``base``) instead of the register. The sample's error is then ``v - D - v = -D``, the register
-takes one step from ``v`` at the same edge, and ``SLEW_VALUE`` reads the bypassed value too. The
-mux adds one gate level ahead of the step adder and of the compensator's error subtract. The
-sequencer does not leave soft start while ``waiting`` is set, so a target of 0 cannot end the soft
-start before the output has been measured.
+the sample, so in that cycle ``o_target`` takes the sample through a bypass mux instead of the
+register. The sample's error is then ``v - D - v = -D``, and ``SLEW_VALUE`` reads the bypassed
+value too. The register takes one step from ``v`` at the same edge. That step comes from a second
+copy of the step logic whose base is the sample with fraction 0 (``g_step[LOADED]``), built next to
+the copy that steps from the register (``g_step[HELD]``), and ``load`` only picks between their
+results. A single copy behind a bypass mux would put the load condition, and with it the
+protection state's decode, in series with the 28-bit carry chain, and that path misses setup at
+the slow corner. The bypass mux of ``o_target`` still adds one gate level ahead of the
+compensator's error subtract. The sequencer does not leave soft start while ``waiting`` is set,
+so a target of 0 cannot end the soft start before the output has been measured.
 
 ``o_soft_rising`` tells the modulators not to sink current while the ramp rises. It is high in
 soft start while ``waiting`` is set (except in the hand-over cycle) and while the integer part of
@@ -634,6 +638,13 @@ special case, which is why nvr_comp does not use the boundary strobe. nvr_dpwm m
 ``C + 2``. This holds when phases take the new ``P`` at their own next period start after the
 boundary, because no phase starts a period in the two cycles after the commit with the new length.
 
+The first stage takes ``P`` from the port without a register, because a register there would move
+the new on-time to ``C + 3``. The slot-0 period that nvr_dpwm moves onto the new ``P`` takes its
+skip decision from ``o_ontime`` of cycle ``C + 2`` and may arm in ``C + 4``, and both would then
+see the on-time of the old ``P``. In the full design ``P`` comes straight from the active register
+in nvr_ctrl, so the stage starts at a flop. Only a synthesis of nvr_comp alone puts the input delay
+of the shared constraints in front of it.
+
 Leaving soft start or run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -790,7 +801,6 @@ for ``N`` and one for ``S``. The slot rank and the slot times step product add t
 Output                      Follows its inputs after
 ==========================  ===========================================================
 ``phase_state``             1 cycle after ``isolated``, ``rail_state``, ``shed_done``
-``phase_state_nxt``         same cycle as its inputs (the update itself)
 ``active_count``            same cycle as ``phase_state``
 ``no_phase``                same cycle as ``phase_state``
 ``drive_count``             1 cycle after ``phase_state``
@@ -1033,23 +1043,28 @@ For example, when phase 3 of four is shed at ``P = 600`` and the offsets move fr
 200-count slots, phase 1 (offset 150 to 200) runs one period of 650 counts and phase 2 (300 to
 400) one of 700, after which both are aligned. Every period keeps its pulse.
 
-A shedding phase finishes the period it is in, pulse included, then drops its enable and
-pulses ``shed_done`` in the cycle it goes off. It does not raise ``phase_start`` for a period
-that does not follow. The last count of a shed period drives nothing, so a phase that is taken
-back in that very cycle keeps its enable but releases no rise there.
+A shedding phase finishes the period it is in, pulse included, and pulses ``shed_done`` in the
+cycle it stops running. It does not raise ``phase_start`` for a period that does not follow. The
+last count of a shed period drives nothing, so a phase that is taken back in that very cycle
+releases no rise there. Its PWM stays off from then on, while its enable stays high until the
+cycle after ``nvr_phase`` has moved it to off, like every other enable.
 
-The stage enable register is loaded from ``phase_state_nxt``, the state that ``nvr_phase`` is
-about to register, rather than from ``phase_state``. The enable therefore changes in the same
-cycle as the state it belongs to, and an isolated phase and the phase that the restore rule wakes
-in its place switch their enables in the same cycle. With the registered state the replacement
-came one cycle late and the rail had no enabled phase for that cycle. The cost is timing, because
-the path from ``isolated`` through the rank counts of ``nvr_phase_rail`` no longer ends at the
-state register. To keep the extension short, only the enable register, an AND in front of the two
-PWM registers and the ``pulsed`` flag see ``phase_state_nxt``, while the edge logic is gated by
-the same rule applied to ``phase_state``. The two rules differ only for state pairs that
-``nvr_phase`` never produces, and then the AND keeps the PWM off with the enable. Mapped to generic
-gates by Yosys and abc, the modulator adds 8 gate levels after ``phase_state_nxt``, which itself
-sits 43 levels behind the ``nvr_phase`` registers. This path has not been timed in synthesis yet.
+The stage enable register is loaded from ``phase_state``, the rail state and the protection
+state, so every enable trails its phase state by one cycle. We keep the update of ``nvr_phase``
+out of this register on purpose. Loading it from the state that ``nvr_phase`` is about to register
+puts that unit's whole update, from its inputs and registers through the rank counts, in series
+with the modulator, across a unit boundary where each side gets only part of the cycle, and that
+path misses setup at the slow corner. An isolated phase and the phase that the restore rule wakes
+in its place change state in the same cycle, so their enables still switch together, one cycle
+after the states. For that to hold, the enable of an isolated phase follows its isolated state and
+not ``isolated`` itself.
+
+The PWM does not wait for the enable. The edge logic is gated by a second copy of the rule
+(``drive_enable``) that takes ``isolated`` and the end of a shed period directly, so an isolated
+phase drives nothing from the cycle after ``isolated`` rises. The two PWM registers also take the
+enable, so a phase never drives without it. For example, when the only phase of a rail is
+isolated in cycle ``t``, its PWM is off from ``t + 1``, both phases show their new states from
+``t + 1``, and in ``t + 2`` the isolated phase's enable falls as its replacement's rises.
 
 Change of period
 ~~~~~~~~~~~~~~~~
@@ -1361,7 +1376,6 @@ active_bank, swap_done      comp         bank status
 overrun_count               comp         replaced samples
 share_trim                  share        per-phase trim, 8.4 counts
 phase_state                 phase        off, waking, active, shedding or isolated
-phase_state_nxt             phase        not registered, the state ``phase_state`` takes at the next edge
 phase_offset                phase        the phase's slot offset for the present N and P
 active_count                phase        N, waking and active phases of the rail
 assigned_count              phase        S
@@ -1383,9 +1397,9 @@ Area
 The large build is dominated by logic that every phase carries for itself. A hierarchical
 synthesis of the large build (``make area``, which keeps every module boundary) gives the units in
 this order: ``nvr_dpwm``, ``nvr_sense``, ``nvr_comp``, ``nvr_ctrl``, ``nvr_share``, ``nvr_phase``
-and ``nvr_prot``. The README gives the figures. The balance and trim multipliers are already
-shared engines that visit one phase per cycle. Three more blocks could be shared the same way,
-and none of them is yet:
+and ``nvr_prot``. The README gives the figures under Measured results. The balance and trim
+multipliers are already shared engines that visit one phase per cycle. Three more blocks could
+be shared the same way, and none of them is yet:
 
 * The next-period prediction and geometry of ``nvr_dpwm_phase`` run in every phase in every
   cycle, but a result is needed only at the phase's next period start. One engine on a 16-cycle

@@ -200,8 +200,9 @@ target, and medium where it corrupts a measurement or a record.
      - The change added two cycles before the first MAC issue without restating the bounds. A
        held sample now traces up to 34 cycles after its strobe.
      - low
-     - The bounds table of the specification is restated (busy 14 and 15 cycles, held sample at
-       most 34 cycles from strobe to duty) and the assertions follow it.
+     - The bounds of the interface specification (Duty trace, Sample hold) are restated (busy 14
+       and 15 cycles, held sample at most 34 cycles from strobe to duty) and the assertions
+       follow it.
      - ``nvr_comp`` unit testbench (exact duty cycle of every sample, held and replaced); proofs ``nvr_comp`` and ``nvr_comp_small``; latency monitor
    * - C7
      - With a zero offset of 0 a peer clipped at code 0 passed the "at or above its zero offset"
@@ -267,10 +268,11 @@ target, and medium where it corrupts a measurement or a record.
      - ``cover_skip_modes``
    * - S4
      - The rule that a phase drives no low side before its first pulse after it starts or resumes
-       is described in the design but not stated at the ports, and no assertion covers it.
+       is described in the design description but not stated at the ports, and no assertion
+       covers it.
      - low
-     - Adopted later. The interface specification states the rule at the ports, the assertion
-       ``a_low_after_pulse`` in nvr_dpwm_phase and a proof task check it.
+     - Adopted later. The interface specification states the rule at the ports (Power stages),
+       and the assertion ``a_low_after_pulse`` in nvr_dpwm_phase and a proof task check it.
      - proof ``nvr_dpwm`` (``first_pulse``), the nvr_dpwm unit testbench
    * - S5
      - The compensator history is zero at soft start, so the duty starts from 0, the first pulses

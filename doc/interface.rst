@@ -133,21 +133,37 @@ o_pwm_high    o_pwm_low    Stage state
 1             1            never driven
 ============  ===========  =====================================
 
-``o_stage_en[p]`` follows the phase state of the same cycle (the state that a ``PH_STATUS`` read
-returns when its first access cycle is that cycle). It is high while the phase is waking, active
-or shedding and low otherwise, with two exceptions. A shedding phase drops its enable in the cycle
-after the last count of its last period, one cycle before its state reads off, and in the OV
-crowbar every phase keeps the enable it had (see `Output priority`_). The PWM outputs are off
-whenever ``o_stage_en[p]`` is low. ``i_stage_fault[p]`` is synchronized by two flops, so a fault
-flag acts at most 4 cycles after it rises (see `Phase isolation`_).
+``o_stage_en[p]`` is registered from the phase state of the cycle before, that is, the state that
+a ``PH_STATUS`` read returns when its first access cycle is that cycle. In cycle ``c + 1`` the
+first of these rules that applies sets it:
 
-An isolation and the add that replaces the phase are one update (see `Isolation and limits`_), so
-the isolated phase's enable falls in the same cycle as the enable of its replacement rises. A rail
-in soft start or run with protection normal therefore has at least one enabled phase in every
-cycle from the second cycle of its soft start on, as long as it has a healthy assigned phase. For
-example, with ``PHASE_MAX = 1``, phase 0 active and phases 1 to 3 unused, a stage fault of phase 0
-gives phase 0 the state isolated and phase 1 the state waking in the same cycle, and in that cycle
-``o_stage_en[0]`` falls and ``o_stage_en[1]`` rises.
+#. low if the phase was isolated in cycle ``c``;
+#. unchanged if the phase's rail was in the OV crowbar in cycle ``c`` (see `Output priority`_);
+#. high if the phase was waking, active or shedding in cycle ``c`` and its rail was not off;
+#. low otherwise.
+
+The PWM outputs are off whenever ``o_stage_en[p]`` is low, and they stop before the enable does.
+An isolated phase drives nothing from the cycle after detection, and a shedding phase drives
+nothing after the last count of its last period, but its enable stays high until the cycle after
+its state reads off. A rail that turns off takes its phases to off one cycle later, and their
+enables fall in that same cycle because of the rail condition. ``i_stage_fault[p]`` is
+synchronized by two flops, so a fault flag acts at most 4 cycles after it rises (see `Phase
+isolation`_).
+
+An isolation and the add that replaces the phase are one update (see `Isolation and limits`_).
+Both phases change state in the same cycle, so the isolated phase's enable falls in the same cycle
+as the enable of its replacement rises. A rail in soft start or run with protection normal
+therefore has at least one enabled phase in every cycle from the third cycle of its soft start on,
+as long as it has a healthy assigned phase. For example, with ``PHASE_MAX = 1``, phase 0 active
+and phases 1 to 3 unused, a stage fault of phase 0 detected in cycle ``t`` gives:
+
+=========  =============  =============  ===========  =================  =================
+Cycle      Phase 0 state  Phase 1 state  Phase 0 PWM  ``o_stage_en[0]``  ``o_stage_en[1]``
+=========  =============  =============  ===========  =================  =================
+``t``      active         off            modulated    1                  0
+``t + 1``  isolated       waking         off          1                  0
+``t + 2``  isolated       waking         off          0                  1
+=========  =============  =============  ===========  =================  =================
 
 After ``o_stage_en[p]`` rises, ``o_pwm_low[p]`` stays low until ``o_pwm_high[p]`` has been high,
 so a phase never sinks current before it has sourced any. Only the OV crowbar drives the low side
@@ -382,7 +398,7 @@ Output priority
 ==========  ========================================  ==========================================
 Priority    Condition                                 Outputs
 ==========  ========================================  ==========================================
-1           phase isolated                            high, low and enable low
+1           phase isolated                            PWM off, enable low one cycle later
 2           rail OV crowbar                           low, for phases whose enable is high
 3           rail off, fault or phase not driving      off, enable as the phase state says
 4           normal modulation                         high, low and off as above
@@ -665,13 +681,14 @@ cycle ``t``. Each phase times a run of lone clipped samples:
   was strobed and ``P`` is the rail's active ``PERIOD`` in cycle ``t``.
 
 When the deciding sample is strobed in cycle ``t`` (for the ripple rule, the peak), the phase's
-PWM and enable are low from cycle ``t + 3``. ``DEAD_RIPPLE = 0`` turns both rules off.
+PWM is off from cycle ``t + 3`` and its enable is low from cycle ``t + 4``. ``DEAD_RIPPLE = 0`` turns both rules off.
 
 Phase isolation
 ~~~~~~~~~~~~~~~
 
-An isolated phase has high, low and enable low from the cycle after detection, whatever else is
-requested, until software clears it in ``PHASE_ISO``. A clear while the cause is still present
+An isolated phase has high and low low from the cycle after detection and its enable low from the
+cycle after that (see `Power stages`_), whatever else is requested, until software clears it in
+``PHASE_ISO``. A clear while the cause is still present
 (stage fault high, or current ADC still silent) has no effect. The current ADC counts as silent
 when it has sent no strobe for ``IADC_TIMEOUT`` cycles, whatever the phase state. A cleared phase is off, healthy
 and unused. Isolations survive hiccups.

@@ -6,7 +6,8 @@ Every expected value comes from the interface specification, from the Python ref
 testbench. The top-level testbench closes the loop through a behavioral plant and runs both
 builds. Unit testbenches exist only for nvr_comp and nvr_dpwm. Proofs in ``dv/formal`` cover the
 properties that simulation misses most easily, and the mutant table checks that the tests catch
-deliberate one-line faults. The figures measured by these runs are in the README.
+deliberate one-line faults. The figures measured by these runs are in the README under Measured
+results.
 
 Top-level testbench
 -------------------
@@ -157,7 +158,8 @@ rail_isolation_busy, _idle, _bit_exact  rail 1 through add and shed, load steps,
 all_phases_regulate                     every phase of the build on rail 0 (small build too)
 register_reset_values                   reset value of every register
 register_access_types                   RW, RO, W1C and W1 behaviour, byte strobes, sign extension
-refused_accesses                        every refused access of the specification, with no effect
+refused_accesses                        every refused access of the interface specification (Refused
+                                        accesses), with no effect
 apb_back_to_back                        transfers without an idle cycle between them
 reset_alone, reset_mid_traffic          reset alone, mid-pulse, mid-APB, mid-commit and mid-slew, with an
                                         access in the first cycle after each reset
@@ -193,13 +195,13 @@ read and ``PSLVERR`` it can predict.
 =================================  ============  ================================================================
 Test                               Builds        What it checks
 =================================  ============  ================================================================
-random_registers_seed1, _seed2     large, small  1,500 random accesses with every rail off and 1,500 with rail 0
+random_registers_seed1 to _seed4   large, small  1,500 random accesses with every rail off and 1,500 with rail 0
                                                  running: every register block, random byte strobes, unmapped and
                                                  unaligned addresses, read-only writes, commits, coefficient
                                                  writes to both banks, and map writes that do or do not move a
                                                  phase of the running rail. ``PSLVERR`` and read data are checked
                                                  against the register map and the model.
-random_loads_seed1, _seed2         large, small  Ten random load steps and ramps per rail of up to 30 A between
+random_loads_seed1 to _seed4       large, small  Ten random load steps and ramps per rail of up to 30 A between
                                                  5 and 65 A, with the window, latency, pulse and width monitors on
                                                  for every phase, duties checked by the model.
 overcurrent_cycle_by_cycle         large         An overcurrent past the blanking time ends the pulse early, one
@@ -310,7 +312,8 @@ window_narrow_after_commit         small         A narrower OV is committed with
 The add and shed monitor runs in every test that adds or sheds phases: ``shedding_ramp``,
 ``shed_during_slew``, ``shed_and_isolate_same_cycle``, ``last_phase_fault_replaced``,
 ``rail_isolation_busy`` (rail 1 while it adds and sheds), ``shed_and_phase_loss_four``,
-``shed_12_to_3_then_load_step`` and the last four rows above.
+``shed_12_to_3_then_load_step``, ``shed_then_full_load_400k``, ``shed_then_full_load_2m``,
+``fast_add_and_hold`` and ``sized_add``.
 
 Both rails faulting in the same cycle and all twelve stage faults in one cycle are covered by
 ``fault_log_burst``.
@@ -469,9 +472,10 @@ Case                             What is accepted, and why
 ===============================  ==============================================================
 stage fault                      outputs low 1 to 5 cycles after the flag rises, because the
                                  flag acts at most 4 cycles after it rises and the outputs are
-                                 low from the cycle after detection (Power stages, Phase
-                                 isolation). In that time ``N`` may also read one more than the
-                                 model keeps, because another update of the rail may come first.
+                                 low from the cycle after detection (interface specification,
+                                 Power stages and Phase isolation). In that time ``N`` may also
+                                 read one more than the model keeps, because another update of
+                                 the rail may come first.
 current ADC timeout              outputs low 1 to 6 cycles after the silence reaches
                                  ``IADC_TIMEOUT``, with the start of a wake taken from the
                                  enable edge. The window was set before the specification tied
@@ -826,9 +830,12 @@ Proofs
 on any result but a pass. A time-out (20 minutes per task) or an undecided proof is a failure.
 The proofs run at small sizes. Every input of a harness is free and may change in any cycle,
 except where the table says otherwise. Proofs with abc pdr and those with k-induction are
-unbounded. Two tasks are bounded, and ``make formal`` prints their depths: ``nvr_phase_bmc``
-(24 cycles, a second check next to the unbounded ``nvr_phase_prove``) and ``nvr_ctrl_cover``
-(30 cycles, which shows that commits, period changes and refusals are reachable).
+unbounded. Two proof tasks are bounded, and ``make formal`` prints their depths:
+``nvr_phase_bmc`` (24 cycles, a second check next to the unbounded ``nvr_phase_prove``) and
+``nvr_sense_volt_prove`` (24 cycles, run in BMC mode despite its name). Two tasks are covers of a
+fixed depth: ``nvr_ctrl_cover`` (30 cycles, which shows that commits, period changes and refusals
+are reachable) and ``nvr_sense_volt_cover`` (24 cycles, a voltage ADC timeout while the crowbar
+holds the rail). The 12 jobs give 21 tasks.
 
 The nvr_dpwm proof limits the period to 63 counts and ``MIN_ON``, ``MIN_OFF`` and ``DEAD`` to 15,
 and it runs one property per task. The modulators count the same way at any period, and at full
@@ -872,7 +879,11 @@ itself (duty 15 cycles and last issue 16 cycles after a start) rather than takin
 
 Other jobs prove more than the list above: the ``nvr_dpwm`` first_pulse task (after the enable
 rises, no low side before the first pulse except in the crowbar, also ``a_low_after_pulse`` in
-``nvr_dpwm_phase``), ``nvr_prot_log`` (no fault record is lost without ``OVERFLOW``), the ``nvr_comp`` slot and product checks, and in the one-rail ``nvr_ctrl`` job a
+``nvr_dpwm_phase``), ``nvr_prot_log`` (no fault record is lost without ``OVERFLOW``),
+``nvr_prot_dead`` (dead-phase isolation by lone clipped captures, and the crowbar ended by a
+voltage ADC timeout), ``nvr_sense_run`` (runs of lone clipped samples in one capture block, for
+periods up to 6 counts), ``nvr_sense_volt`` (voltage ADC requests tracked through the OV
+crowbar), the ``nvr_comp`` slot and product checks, and in the one-rail ``nvr_ctrl`` job a
 phase-to-rail map that stays zero, which the mutant proofs below rely on.
 
 Mutants
@@ -1039,32 +1050,32 @@ c_refuse_<cause>                a transfer is refused while that cause holds in 
                                 enable, coef_active, coef_in_use, coef_swap, map
 ==============================  =================================================================
 
-The points ``c_fast_add`` and ``c_vadc_timeout_in_crowbar`` need the fast phase add and the
-voltage ADC timeout during the crowbar. While the RTL lacks either feature, its point misses and
-the coverage run fails.
+Only the fast phase add can hit ``c_fast_add``, and only a voltage ADC timeout during the crowbar
+can hit ``c_vadc_timeout_in_crowbar``, so these two points show that both features run at the top
+level.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``scripts/coverage.py`` on the coverage test run of this revision.
-That run held every test of the ``TESTS`` table in both builds (120 coverage files, known
-failures included) and both unit benches.
+The figures below come from ``scripts/coverage.py`` on the folder of the last coverage test run.
+That run held every test of the ``TESTS`` table in both builds (117 runs, known failures
+included) and the three runs of the unit benches, 120 coverage files in all.
 
 =========  ======================  ====================
 Unit       Lines                   Branches
 =========  ======================  ====================
-nvr_comp   339 of 340 (99.7%)      93 of 98 (94.9%)
-nvr_ctrl   493 of 505 (97.6%)      128 of 129 (99.2%)
-nvr_dpwm   288 of 289 (99.7%)      82 of 83 (98.8%)
+nvr_comp   349 of 350 (99.7%)      95 of 100 (95.0%)
+nvr_ctrl   499 of 511 (97.7%)      130 of 131 (99.2%)
+nvr_dpwm   297 of 300 (99.0%)      89 of 90 (98.9%)
 nvr_phase  278 of 278 (100%)       76 of 81 (93.8%)
 nvr_prot   267 of 269 (99.3%)      70 of 72 (97.2%)
 nvr_sense  312 of 312 (100%)       105 of 107 (98.1%)
 nvr_share  250 of 256 (97.7%)      46 of 48 (95.8%)
 nvr_sync   7 of 7 (100%)           2 of 2 (100%)
-total      2234 of 2256 (99.0%)    602 of 620 (97.1%)
+total      2259 of 2283 (98.9%)    613 of 631 (97.1%)
 =========  ======================  ====================
 
-The exclusion of the assertion code takes out 180 lines and 37 branches. Most of the lines and
+The exclusion of the assertion code takes out 183 lines and 37 branches. Most of the lines and
 branches left open are saturation arms (the MAC product, the error, the on-time sum, the share
 integrator and trim on the negative side, the UV and retry counters), the crossed duty limits
 (``DMIN`` above ``DMAX``), ``default`` arms of full case statements and the reset-value function
@@ -1076,7 +1087,7 @@ Every cover point was hit in the same run.
 A coverage build runs more slowly than a plain one. On the ``nvr_dpwm`` bench (``-O2``) a run
 took 14 to 20 s of CPU time against 9 to 11 s plain, about 1.6 times as long. On
 ``soft_start_regulates`` in the large build, both built with ``-O0``, it took 18.5 to 18.7 s
-against 14.0 to 17.1 s, 1.1 to 1.3 times as long. The ratio at the ``-O1`` of the CI build was
+against 14.0 to 17.1 s, 1.1 to 1.3 times as long. The ratio at the ``-O1`` of ``make test`` was
 not measured.
 
 Coverage tests
@@ -1121,7 +1132,9 @@ the self-checking tests, and its two testbench builds take most of the memory), 
 ``formal`` and ``mutants`` side by side, the mutants with ``JOBS`` and the proofs with one job, or
 two on eight cores or more. ``make coverage`` runs ``make test`` with
 ``COVERAGE=1`` into its own build folder and then judges the merged figures with
-``scripts/coverage.py``.
+``scripts/coverage.py``. Note that a failing test that is not marked known stops ``make coverage``
+before the judgement, so that run gives no coverage figures until ``scripts/coverage.py`` is run
+on its folder by hand.
 
 Every top-level and unit run starts from random register contents. The testbenches are built
 with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2``
@@ -1145,3 +1158,43 @@ platform's models, which Icarus runs correctly. Under ``NVR_GLS`` the trace taps
 module is left out, so the model comparison does not run. The test is judged by the plant window
 and mean, the rail state read over APB, and the PWM, latency and reset monitors at the ports.
 Icarus cannot compile the testbench, which uses aggregate initializers and string methods.
+
+What is run and what is not
+---------------------------
+
+CI runs ``make ci`` on every change. The release adds four targets that run outside CI because of
+their run time.
+
+====================================  ==================  ========
+Check                                 Target              Runs in
+====================================  ==================  ========
+Verilator, slang and Verible format   ``make lint``       CI
+elaboration of both builds            ``make elab``       CI
+header, model, unit and top tests     ``make coverage``   CI
+proofs                                ``make formal``     CI
+mutants                               ``make mutants``    CI
+flat synthesis of the large build     ``make synth``      release
+cells and flops per unit              ``make area``       release
+layout of the small build by unit     ``make pnr``        release
+netlist reset from X, one test        ``make gls``        release
+====================================  ==================  ========
+
+CI runs the self-checking tests only in the coverage build at ``-O0``. ``make test`` builds them
+at ``-O1`` and is meant for a local run. Tests marked known still run and are listed with their
+reasons in the README under Known issues.
+
+Some requirements are checked only in part:
+
+* The dither order and the 1/9600 average resolution are checked by the ``nvr_dpwm`` unit bench
+  only. At the top level the model accepts each width within one dither count, and the cover
+  points show only that every dither step is reached.
+* Load-line droop has one top-level test, ``droop_and_boost``, and it is a known failure. The
+  ``nvr_comp`` unit bench checks droop duties bit for bit. Boost passes at the top level only in
+  the open-loop replay of ``load_release_full_scale``.
+* The phase-loss tests check the two-period and four-period bounds and print no time.
+* The layout covers the small build unit by unit, so a path between units is timed only against
+  the unit constraints, which give each side of a boundary 70% of the cycle. The large build is
+  synthesized and timed before placement but not laid out.
+* The gate-level run covers the small build and one test, without the model comparison.
+* No per-phase negative current limit is specified, so nothing checks one.
+* The model accepts the windows of `Tolerances`_ and leaves open the cases of `Known weaknesses`_.
