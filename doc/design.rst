@@ -157,8 +157,8 @@ A commit fires in these cases:
 * a commit is pending and the rail's boundary arrives, and if ``P`` changes, ``i_period_settled``
   is also high.
 
-``FAST_ADD`` (offset 0x68) is shadowed like the others and moves in the same edge as the rest of
-the shadow.
+``FAST_ADD`` (offset 0x68) and ``FEEDFORWARD`` (offset 0x6C) are shadowed like the others and move
+in the same edge as the rest of the shadow.
 
 A boundary in the cycle of the request itself does not count, because ``pending`` is registered
 at the end of that cycle. For example, writing ``VTARGET`` and then ``COMMIT`` on a running rail
@@ -236,6 +236,18 @@ slowed to a quarter while it lagged, made the hiccup restart under 20 A worse: t
 periods with a small duty pulled the output down to 1382 codes, and it entered run at 1432 codes
 against 1448 without the release. That case needs a duty near ``Vout / Vin`` at the restart,
 which the hold-off cannot give.
+
+The compensator's soft-start preset gives that duty, and with it the hold-off does more harm than
+good. A preset pulse into a lightly loaded output freewheels through the body diode and pumps the
+output up, and under heavy load the diode drop makes the preset too small. ``o_soft_rising`` is
+therefore also gated by ``preset_on``, which is high for a legal ``VIN_GAIN`` (the same
+``preset_gain`` function as in the compensator), so a soft start with the preset on is never
+rising and its phases switch synchronously from their first pulse. An illegal value, such as 12
+written in volts, leaves both the preset and the hold-off as with 0. The modulators' rule that no
+low side is driven before the first high-side pulse still protects a charged output before the
+first duty arrives. We gate on the active field every cycle rather than latching it, so a commit
+of ``FEEDFORWARD`` during a soft start changes the mode at the next period start, like any other
+change of the rising level.
 
 Telemetry
 ~~~~~~~~~
@@ -461,7 +473,8 @@ products, and nothing in one rail ever waits for the other.
 
 The unit is split into the top (``nvr_comp``, slot bit and MAC request mux), one
 ``nvr_comp_rail`` per rail, the shared ``nvr_comp_mac``, and three small per-rail multipliers
-(``nvr_comp_droop``, ``nvr_comp_gain`` and ``nvr_comp_ontime``). Operation codes and schedule
+(``nvr_comp_droop``, ``nvr_comp_gain`` and ``nvr_comp_ontime``). The soft-start preset multiplier
+sits inside ``nvr_comp_rail``. Operation codes and schedule
 constants are in ``nvr_comp_pkg``. The gain table ``nvr_comp_gain_table`` is the one generated
 file of the unit, written by ``scripts/gen_gain_table.py``.
 
@@ -634,14 +647,53 @@ special case, which is why nvr_comp does not use the boundary strobe. nvr_dpwm m
 ``C + 2``. This holds when phases take the new ``P`` at their own next period start after the
 boundary, because no phase starts a period in the two cycles after the commit with the new length.
 
+Soft-start preset
+~~~~~~~~~~~~~~~~~
+
+A ``first_r`` flag is set in every cycle the rail does not accept samples and cleared by the next
+update start, so ``preset_start`` marks the first sample of a soft start. That sample never waits
+in the hold, because the rail is idle when soft start begins, so we take ``v`` straight from
+``i_vsample`` and ``VIN_GAIN`` from the active settings in the start cycle ``s``. The package
+function ``preset_gain`` turns a ``VIN_GAIN`` outside 6711 to 29826 into 0 before it is
+registered. The product has its own small multiplier in the rail, built like the error
+normalization.
+
+=======  ====================================================================
+Cycle    Step
+=======  ====================================================================
+s        ``v`` and ``VIN_GAIN`` registered
+s + 1    four 12 by 4 bit partial products registered
+s + 2    two pair sums registered
+s + 3    last sum, ``>> 12``, registered as the raw preset duty
+s + 4    clamp to ``DMIN`` and ``DMAX`` of the sample, ``Y0 = d0 << 14`` registered
+s + 5    ``partial_r`` loaded with ``Y0``
+=======  ====================================================================
+
+The earliest ``b0`` product of that update is registered in cycle ``I + 6``, which is ``s + 9``
+after a start in the other rail's cycle, and is added to ``partial_r`` at the end of that cycle.
+``partial_r`` holds ``Y0`` from ``s + 6``, three cycles early, and the first duty keeps its 18 or 19
+cycles. Nothing in the MAC schedule changes.
+
+The history registers are not written with ``Y0``. Instead two tags, ``y1_preset_r`` and
+``y2_preset_r``, are set at ``preset_start`` and shift with the history, and while a tag is set the
+``a2`` or ``a3`` operand mux selects ``y0_r`` in place of the register. The first update's ``a2`` and
+``a3`` and the second update's ``a3`` read ``Y0`` this way, whatever the cycle in which ``Y0`` was
+formed relative to the issue. The first ``a2`` issue is at ``I + 8``, at least ``s + 11``, long
+after ``y0_r`` is valid. The error history needs nothing, because it is zero at the start anyway.
+
+With ``VIN_GAIN = 0`` and ``DMIN = 0``, ``Y0`` is 0, the partial load writes the 0 it already holds
+and the operand mux selects 0 where the history registers hold 0, so the duties are exactly those
+of a zero-history start.
+
 Leaving soft start or run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A rail accepts samples only in soft start or run with the protection state normal. In every other
-cycle its history, partial sum, hold, held duty and droop are cleared and its MAC tags are
-flushed. An update in flight at that moment is aborted and produces no duty, and ``o_ontime`` is 0
-from the next cycle. The history is therefore zero when soft start begins, and the first output
-is ``round20(b0 * (e'[0] << 16))`` after saturation and clamps.
+cycle its history, partial sum, hold, held duty, droop and preset state are cleared and its MAC
+tags are flushed. An update in flight at that moment is aborted and produces no duty, and
+``o_ontime`` is 0 from the next cycle. Each soft start therefore begins from its own preset. A
+first sample above OV trips the crowbar in its hand-over cycle, so its update and its preset are
+dropped here before any duty is traced.
 
 Checks
 ~~~~~~
@@ -650,7 +702,10 @@ The RTL carries concurrent assertions for slot ownership, product return after f
 start-to-duty, start-to-last-issue and start-to-partial bounds, the 30-cycle bound from hand-over
 for every sample, ``e'`` ready at the ``b0`` issue, unit gain passing the error unchanged, duty
 within the limits it was computed with, the hold draining in the first free cycle, overrun
-counting, and one bank per output.
+counting, and one bank per output. For the preset they check that it comes from a fresh sample in
+soft start, that ``partial_r`` is loaded before the first ``b0`` product and ``a2`` issue and
+before any output, that the tags are gone after two history shifts, and that ``Y0`` equals the
+rule computed with a plain multiply.
 
 ``dv/formal/nvr_comp.sby`` (two rails) and ``dv/formal/nvr_comp_small.sby`` (one rail) prove with
 ``abc pdr``, unbounded, that every MAC request comes from the rail owning the slot, that a rail's

@@ -15,6 +15,9 @@ version that was kept, which releases it only when a sample reads the output dis
 review, of a second version (a release on a discharged start or on a drain of the pre-charge,
 and a slower ramp after a drain), added cases S21 to S28. The drain release and the slower ramp
 were dropped after that review, so those rows answer for the kept version as well.
+Two reviews of the soft-start duty preset (``FEEDFORWARD.VIN_GAIN``) added cases S29 to S39, on
+a first version that kept the low-side hold-off, and S40 to S48, on the second version that was
+built.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
 fixes are part of the interface specification.
 
@@ -439,3 +442,158 @@ target, and medium where it corrupts a measurement or a record.
      - The release changes only the hold-off of a driving phase. Isolation and the crowbar keep
        their places in the output priority of the interface specification.
      - ``phase_loss_stage_fault``
+   * - S29
+     - A pre-charge of 0.72 V at 0 A with the preset on and the low side held off: each preset
+       pulse freewheels through the body diode, the output rises about 4.8 mV per µs and
+       reaches 0.904 V, which trips a 0.9 V OV.
+     - high
+     - Adopted. With ``VIN_GAIN`` not 0 a soft start has no hold-off, and each phase switches
+       synchronously from its first high-side pulse. The first-pulse rule is kept.
+     - ``preset_start_90_0a``, ``preset_start_90_20a``, ``preset_start_30_0a``
+   * - S30
+     - A hiccup restart at 0.75 V with 120 A and the low side held off: the preset ignores the
+       0.7 V diode drop and gives 0.0605 where 0.114 is needed, so the output still falls to
+       0.444 V.
+     - medium
+     - Adopted through S29. The restart is synchronous, so the preset matches ``v / Vin``.
+     - ``hiccup_restart_recovers``, ``hiccup_restart_recovers_120a``
+   * - S31
+     - ``VIN_GAIN`` set for 6 V while the stages run from 12 V doubles the preset and ends in OV,
+       and a setting for 24 V pulls a synchronous pre-charge down by 170 mV.
+     - medium
+     - Adopted. The interface specification gives the formula, requires the setting to be within
+       10% of the stage input voltage, and states that a larger error is caught only by OV and UV.
+     - ``preset_vin_10v8_0a``, ``preset_vin_13v2_20a``, ``preset_gain_6v_ov``
+   * - S32
+     - Output 1 issues ``a2 y[-1]`` and ``a3 y[-2]`` while output 0 is still being computed. If
+       either operand is read before ``Y0`` is written, it reads 0 and the duties go 4096, 9446,
+       14881, 16384.
+     - medium
+     - Adopted. The ``a2`` and ``a3`` operands select ``Y0`` through two tags that shift with the
+       history, so no history register is written with ``Y0``. ``Y0`` is ready in cycle
+       ``s + 5`` and the first ``a2`` issue is at ``s + 11`` or later, which an assertion checks.
+     - comp unit bench, preset cases with the first sample in both slot parities on both rails
+   * - S33
+     - If ``v * VIN_GAIN`` borrowed a MAC issue, a soft start of one rail would move the other
+       rail's slot and break the bit-identical duty of use case 1.
+     - medium
+     - Adopted. Each rail has its own 12 by 16 bit multiplier in four stages inside
+       ``nvr_comp_rail``, and the MAC schedule is unchanged.
+     - comp unit bench (rail 0 duties identical with rail 1 busy and idle, rail 1 running
+       preset starts)
+   * - S34
+     - With ``DMIN = 1000`` and ``VIN_GAIN = 0`` the old zero history is not a steady state, so
+       with zero error the duty winds up from 1000 to 13666.
+     - medium
+     - Adopted. The history always starts at ``Y0 = d0 << 14`` with
+       ``d0 = min(max((v * VIN_GAIN) >> 12, DMIN), DMAX)``, which is ``DMIN`` when ``VIN_GAIN``
+       is 0. With ``DMIN = 0`` this is the old rule exactly.
+     - comp unit bench (duty stays at 1000 for six outputs on both rails), ``preset_dmin_no_gain``
+   * - S35
+     - After a preset, an lfilter reference started from the history (Y0, Y0, Y0) differs from
+       the fixed-point model by 5.2e-3 of full scale on a leaky set, 21 times the bound.
+     - medium
+     - Adopted. The interface specification gives the reference's initial state, in the form
+       of S45, and the model takes ``p[0] = Y0`` as it stands.
+     - model accuracy check (``make test-model``)
+   * - S36
+     - A restart into an output held at 1900 codes, above OV: with the preset a pulse could
+       leave before the fault if the OV decision took longer than the 19-cycle duty.
+     - low
+     - Not changed. OV is decided on the hand-over sample itself, so the crowbar begins in
+       ``h + 1`` and the update is dropped there, 13 or 14 cycles before its duty would be traced. A sample exactly at the OV
+       code does not trip OV and is preset like any other.
+     - ``prebias_above_ov``
+   * - S37
+     - It was not stated which sample gives ``v`` after a wait in the hold, or what is left of
+       the preset when the first update is abandoned.
+     - low
+     - Adopted. ``v`` is the sample handed over in cycle ``h``, which is never held because the
+       rail is idle when soft start begins. The preset is cleared with the history whenever the
+       rail stops accepting samples, and the next soft start presets from its own sample.
+     - comp unit bench (abandoned first update, then a new preset), assertion
+       ``a_preset_fresh``
+   * - S38
+     - A ``FEEDFORWARD`` commit that lands in cycle ``h`` had no stated outcome.
+     - low
+     - Adopted. A commit whose boundary is in cycle ``h - 1`` or earlier is used, one at ``h``
+       or later acts at the next soft start.
+     - ``preset_commit_at_first_sample``
+   * - S39
+     - The bank whose ``DMIN`` and ``DMAX`` clamp ``d0`` was not named. A change of ``Nd``, droop
+       at ``h`` and a start from 0 V were checked and need nothing.
+     - low
+     - Adopted. ``DMIN`` and ``DMAX`` are the limits latched with the sample in cycle ``h``.
+       The rest is unchanged.
+     - comp unit bench (crossed limits give ``DMAX``), ``soft_start_regulates``
+   * - S40
+     - ``VIN_GAIN`` written in volts (12) or any value small enough that ``d0`` is 0 still drops
+       the hold-off. With no pulse until the loop winds up, the low sides pull a 0.72 V no-load
+       pre-charge down to 0.433 V with UV masked.
+     - high
+     - Adopted. Only 6711 to 29826 (an input of 20 V down to 4.5 V) is legal, and any other
+       value acts as 0 for the preset and for the low side. The range is a pair of package
+       constants, also in the register header, rather than build parameters, because both
+       builds drive the same stages.
+     - comp unit bench (6710, 29827 and 12 behave as 0, 6711 and 29826 preset)
+   * - S41
+     - A legal ``VIN_GAIN`` that is too low (set for 24 V on a 12 V input) pulls a pre-charge down
+       by 57 to 126 mV, and nothing reports it because UV is masked in soft start.
+     - medium
+     - Not adopted. The proposed pull-down fault needs a new fault source, code and log record
+       in protection, which this change does not touch. Within the stated 10% the dip stays
+       small, and the interface specification now says that a preset that is too low is not
+       detected.
+     - none
+   * - S42
+     - ``VIN_GAIN`` set for 6 V trips OV from a 90% no-load pre-charge, and with no load to
+       discharge the output every restart trips OV again, so the rail never starts.
+     - medium
+     - Adopted in the interface specification. Each restart whose first sample is above OV logs
+       one OV record and drives no high side.
+     - ``preset_gain_6v_ov``
+   * - S43
+     - A 120 A restart does not test the preset, because the inductors start from zero current and
+       the output falls below the 50 mV window whatever the preset does.
+     - medium
+     - No design change. The test takes its expected values from the model.
+     - ``hiccup_restart_recovers_120a``
+   * - S44
+     - An exact preset still lifts a no-load pre-charge by 32 to 46 mV, because the first pulse
+       from zero current leaves each phase half a ripple above zero.
+     - low
+     - Not adopted. A half-width first pulse would be a new modulator rule, and every planned
+       case stays well below 1700 codes.
+     - ``preset_start_90_0a``
+   * - S45
+     - The reference's initial history divides by ``a3``, so a valid set with ``a3 = 0`` cannot
+       be checked against the reference.
+     - low
+     - Adopted. The reference starts from the ``lfilter`` state
+       ``zi = [Y0, (a2 + a3) Y0, a3 Y0]``, which holds for every set.
+     - model accuracy check (``make test-model``)
+   * - S46
+     - With the preset off, a 90% no-load pre-charge settles at a diode-mode duty in soft start
+       and is pulled down to 0.49 to 0.54 V when the phases turn synchronous at run entry.
+     - medium
+     - Adopted as a statement. The rule with the preset off is kept so that ``VIN_GAIN = 0``
+       stays bit-identical, and the interface specification describes the run entry and
+       recommends the preset for a rail that can start pre-charged.
+     - ``prebias_start_90``
+   * - S47
+     - The low side in a skipped period of a synchronous soft start was not stated.
+     - low
+     - Adopted as a statement. After the first pulse a skipped period holds the phase low, or
+       off with ``DIODE_EMU`` set, as in run. A tri-state skip only for soft start would be a new
+       modulator mode and was not added.
+     - none
+   * - S48
+     - Left open: the atomic-commit proof and the header need ``FEEDFORWARD``, the slot proof
+       should cover the ``Y0`` operand, the new branches need cover points and mutants, and it
+       was not said whether a replaced sample above OV trips OV.
+     - low
+     - The proof and the header list ``FEEDFORWARD``. ``Y0`` lives in each rail and its operand
+       mux reads only that rail's register, and the slot proofs pass on the changed RTL. OV is
+       judged on every trimmed sample, replaced ones included. No cover points or mutant rows
+       were added for the preset.
+     - ``nvr_ctrl`` and ``nvr_comp`` proofs, ``make test-header``

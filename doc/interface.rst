@@ -184,6 +184,7 @@ rail current                signed 20                sum of phase currents
 slewed target               unsigned 12.16           code with 16 fraction bits
 slew rate                   unsigned 0.16            codes per cycle
 load line                   unsigned 0.16            codes per current unit
+feedforward gain            unsigned Q4.12           0.16 duty per voltage code, times 4096
 error                       signed 16                codes
 coefficient                 signed Q3.20             24 bits
 accumulator, history y      signed Q1.30             32 bits, duty 1.0 is 2^30
@@ -244,7 +245,8 @@ The reference model must reproduce the following bit for bit. ``sat32`` saturate
    ``round20(c * operand)``.
 4. Partial sum: ``p[n] = 0`` and then, saturating after every addition, add the products of
    ``b1 e'[n-1]``, ``b2 e'[n-2]``, ``b3 e'[n-3]``, ``a2 y[n-2]``, ``a3 y[n-3]`` and
-   ``a1 y[n-1]`` in that order.
+   ``a1 y[n-1]`` in that order. The first output of a soft start is the exception, with
+   ``p[0] = Y0`` (see `Soft-start preset`_).
 5. Output: ``u[n] = sat32(p[n] + round20(b0 * (e'[n] << 16)))``.
 6. History: ``y[n] = min(max(u[n], DMIN << 14), DMAX << 14)`` with ``DMIN`` and ``DMAX`` from
    ``DUTY_LIMIT``. Only ``y[n]`` enters the history.
@@ -278,9 +280,68 @@ All seven coefficients of one output come from the same bank, the bank that was 
 that output's partial sum started. The partial sum of output ``n`` starts in the cycle sample
 ``n - 1`` starts its update (the cycle its trimmed sample is handed over, or later if it was
 held), so the first sample after a commit still uses the old bank and the one after it the new.
-The first output after soft start uses the bank active at the start. The history (``e'`` and ``y`` of the last three samples) and
-the partial sum are zero when the rail enters soft start, so the first output is
-``round20(b0 * (e'[0] << 16))`` after saturation and clamps.
+The first output after soft start uses the bank active at the start. Its partial sum and the
+history it leaves are set by the preset below.
+
+Soft-start preset
+~~~~~~~~~~~~~~~~~
+
+A filter started from zero gives a first duty near 0, far below ``Vout / Vin``, and a loaded
+output sags until the integrator winds up. We therefore start the filter at the duty that holds
+the measured output. The preset comes from the first sample that the compensator takes in the
+soft start, the one handed over in cycle ``h`` (see `Slewing`_). That sample is never held,
+because the rail is free when soft start begins. Let ``v`` be its trimmed code, ``VIN_GAIN`` the
+active ``FEEDFORWARD`` field in cycle ``h`` (0 when it lies outside 6711 to 29826, see below), and
+``DMIN`` and ``DMAX`` the limits latched with the sample. Then
+
+``d0 = min(max((v * VIN_GAIN) >> 12, DMIN), DMAX)`` and ``Y0 = d0 << 14``.
+
+* Output 0 has the partial sum ``p[0] = Y0`` and no a-terms, so
+  ``u[0] = sat32(Y0 + round20(b0 * (e'[0] << 16)))``, and steps 6 to 9 follow as usual. The
+  model takes ``p[0] = Y0`` as it stands, because the three rounded a-products can add up to one
+  LSB less.
+* The history starts as ``y[-1] = y[-2] = y[-3] = Y0`` with ``e'[-1] = e'[-2] = e'[-3] = 0``.
+  Output 1 therefore adds the products of ``a2 Y0`` and ``a3 Y0`` (the products of the zero errors
+  are 0), output 2 adds that of ``a3 Y0``, and from output 3 on every history term is a computed
+  output.
+
+``VIN_GAIN = 0`` turns the preset off, and then ``d0 = DMIN``. With ``VIN_GAIN = 0`` and
+``DMIN = 0`` the partial sum and the history start at zero, so the first output is
+``round20(b0 * (e'[0] << 16))`` after saturation and clamps. With ``DMIN`` above 0 the history
+starts at ``DMIN``, which holds an integrating filter at ``DMIN`` when the error is zero.
+
+Software writes ``VIN_GAIN = round(134217.728 / Vin)``, with ``Vin`` the power stages' input
+voltage in volts, so that ``(v * VIN_GAIN) >> 12`` is ``v * 0.5 mV / Vin`` as a 0.16 duty. The
+legal values are 6711 to 29826, an input of 20 V down to 4.5 V. Any other value acts as 0 for the
+preset and for the low side (see `Soft-start release`_) and still reads back as written, so a
+value written in volts (12, say) leaves the start exactly as with the preset off. The
+controller does not sense ``Vin``, so the setting is open loop and must be within 10% of the
+stage input voltage. A setting that is too high can trip OV. One that is too low pulls a
+pre-charge down during soft start, where UV is masked, and nothing detects it.
+
+For example, at 12 V ``VIN_GAIN = 11185``. A first sample of 1440 (0.72 V) gives ``(1440 * 11185) >> 12 = 3932``,
+so with ``DMIN = 0`` and the reset ``DMAX`` we get ``d0 = 3932`` and ``Y0 = 64421888``, and with
+``e[0] = 0`` and boost off the first traced duty is 3932.
+
+Each rail forms ``v * VIN_GAIN`` in a multiplier of its own, outside the shared MAC, so a soft
+start never moves the other rail's slot and the first duty keeps the latency given in
+`Duty trace`_.
+
+The preset uses the ``VIN_GAIN`` active in cycle ``h``. A commit is seen in the cycle after its
+boundary, so a commit whose boundary is in cycle ``h - 1`` or earlier is used, and one whose
+boundary is in cycle ``h`` or later acts at the next soft start.
+
+A first sample above the effective OV code trips OV in its own hand-over cycle, so its update is
+abandoned and no preset duty is produced. The preset is cleared with the rest of the history
+whenever the rail stops accepting samples, and the next soft start presets from its own first
+sample. For example, when a preset that is too high has tripped OV and no load discharges the
+output, every hiccup restart trips OV again on its first sample, logs one OV record and drives no
+high side.
+
+The floating-point reference (SciPy ``lfilter``, whose state is that of the transposed direct
+form II) starts a soft start from ``zi = [Y0, (a2 + a3) * Y0, a3 * Y0]``, in the reference's own
+scale. Its output 0 is then ``Y0`` plus the ``b0`` term, and outputs 1 and 2 add ``(a2 + a3) * Y0``
+and ``a3 * Y0`` as above, for any coefficient set.
 
 Sample hold
 ~~~~~~~~~~~
@@ -434,7 +495,7 @@ the OV code trips OV on the first sample.
 
 The rail is rising in every cycle of soft start before ``h``, and in every cycle of soft start
 from ``h`` on in which ``T`` is below the committed target, as long as its low side is not
-released. The modulators read this level at each period start.
+released and its active ``VIN_GAIN`` acts as 0 (see `Soft-start release`_). The modulators read this level at each period start.
 
 Soft-start release
 ~~~~~~~~~~~~~~~~~~
@@ -447,6 +508,22 @@ that soft start. The release is clear in every cycle outside soft start, so each
 hiccup restart included, begins held off. For example, a start from 0 V is released by its first
 sample, while a pre-charge of 30% of 0.8 V with no load is never released and drives no low side
 before run. The ramp itself is not changed by a release.
+
+With the preset on there is no hold-off at all. A soft start is never rising in a cycle in which
+its active ``VIN_GAIN`` is legal (6711 to 29826), so its periods are normal from the first one and
+each phase switches synchronously from its first high-side pulse, as in run. No phase drives its
+low side before that pulse (see `Power stages`_), and after it a skipped period holds the phase
+low, or off with ``DIODE_EMU`` set, as in run. The preset duty matches ``v / Vin``, so a
+synchronous phase neither pumps a lightly loaded output up through the body diode nor pulls a
+charged output down. A commit that changes ``VIN_GAIN`` during a soft start changes the mode from
+the next period start (see `Dead time and timing limits`_), and the preset of that soft start only
+as given in `Soft-start preset`_.
+
+With the preset off a pre-charged start keeps the hold-off, and its loop settles at the small
+duty that a diode-mode phase needs. At run entry the phases switch synchronously with that duty,
+so a no-load pre-charge is pulled down, by a few hundred millivolts at 0.72 V, until the loop
+catches up. The preset is therefore the recommended setting for a rail that can start
+pre-charged.
 
 Commit
 ~~~~~~
@@ -787,6 +864,9 @@ fast add and ``PHASE_MAX`` shed in one update                                   
 fast add during a hold-off                                                               the hold-off restarts
 first soft-start sample and commit of ``VTARGET``                                        ``T`` is loaded, the steps after it go to the new
                                                                                          target
+first soft-start sample and commit of ``FEEDFORWARD``                                    the preset uses the ``VIN_GAIN`` active in the
+                                                                                         hand-over cycle, so a commit whose boundary is that
+                                                                                         cycle acts at the next soft start
 sample hand-over and a change of the driving count in one cycle                          the sample takes the count of that cycle, a phase that
                                                                                          becomes active at the edge ending it is not counted
 period start decided in the cycle the soft-start condition ends                          the period is normal
@@ -917,6 +997,7 @@ Offset  Register      Bits    Access  Reset      Field
 \                     27:16   RO      0          effective UV code
 0x68    FAST_ADD      11:0    RW S    0          FAST_LEVEL, error codes, 0 disables the fast add
 \                     23:16   RW S    0          FAST_HOLD, boundaries, 0 acts as 1
+0x6C    FEEDFORWARD   15:0    RW S    0          VIN_GAIN, Q4.12, legal 6711 to 29826, else acts as 0
 ======  ============  ======  ======  =========  =====================================================
 
 The assigned and healthy counts follow the map, so after reset they read ``NUM_PHASES`` for
