@@ -5,7 +5,9 @@
 // issues b0 e'[n] in the next own MAC slot and then the six terms of the next partial sum, one per
 // own slot. Products come back tagged and are added in issue order, b0 e'[n] into the output and
 // the rest into the next partial. The output goes through the history clamp, boost and duty clamp
-// and reaches the trace together with its on-time.
+// and reaches the trace together with its on-time. The first sample of a soft start also presets
+// the first partial and the output history to clamp((v * VIN_GAIN) >> 12) << 14, formed in a
+// small multiplier of the rail's own.
 module nvr_comp_rail
   import nvr_pkg::*;
   import nvr_comp_pkg::*;
@@ -239,6 +241,114 @@ module nvr_comp_rail
       .o_error(scaled_error)
   );
 
+  logic shift_history;
+
+  // Soft-start preset
+  //
+  // The first start after the rail begins accepting samples is the first sample of the soft
+  // start, never a held one. Its 12 by 16 multiply, clamp and partial load take six cycles, and
+  // the b0 product of that update is added nine cycles after the start at the earliest.
+  localparam int PRESET_SLICE_W = 4;
+  localparam int PRESET_SLICES = VIN_GAIN_W / PRESET_SLICE_W;
+  localparam int PRESET_PART_W = VCODE_W + PRESET_SLICE_W;
+  localparam int PRESET_PAIR_W = PRESET_PART_W + PRESET_SLICE_W;
+  localparam int PRESET_PAIRS = PRESET_SLICES / 2;
+  localparam int PRESET_PRODUCT_W = VCODE_W + VIN_GAIN_W;
+  localparam int PRESET_STAGES = 4;
+
+  logic                                               first_r;
+  logic                                               preset_start;
+  logic        [PRESET_STAGES-1:0]                    preset_valid_r;
+  logic        [      VCODE_W-1:0]                    preset_code_r;
+  logic        [   VIN_GAIN_W-1:0]                    preset_gain_r;
+  logic        [PRESET_SLICES-1:0][PRESET_PART_W-1:0] preset_part_r;
+  logic        [ PRESET_PAIRS-1:0][PRESET_PAIR_W-1:0] preset_pair_r;
+  logic        [       DUTY_W-1:0]                    preset_raw;
+  logic        [       DUTY_W-1:0]                    preset_raw_r;
+  logic        [       DUTY_W-1:0]                    preset_duty;
+  logic signed [        ACC_W-1:0]                    y0_r;
+  logic                                               preset_load_r;
+  logic                                               y1_preset_r;
+  logic                                               y2_preset_r;
+
+  assign preset_start = start && first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      first_r <= 1'b1;
+    end else if (start) begin
+      first_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      preset_valid_r <= '0;
+      preset_code_r  <= '0;
+      preset_gain_r  <= '0;
+      preset_part_r  <= '0;
+      preset_pair_r  <= '0;
+      preset_raw_r   <= '0;
+    end else begin
+      preset_valid_r <= {preset_valid_r[PRESET_STAGES-2:0], preset_start};
+      if (preset_start) begin
+        preset_code_r <= i_vsample;
+        preset_gain_r <= preset_gain(i_rail_cfg.vin_gain);
+      end
+      if (preset_valid_r[0]) begin
+        for (int slice = 0; slice < PRESET_SLICES; slice++) begin
+          preset_part_r[slice] <= PRESET_PART_W'(preset_code_r)
+              * PRESET_PART_W'(preset_gain_r[slice*PRESET_SLICE_W+:PRESET_SLICE_W]);
+        end
+      end
+      if (preset_valid_r[1]) begin
+        for (int pair = 0; pair < PRESET_PAIRS; pair++) begin
+          preset_pair_r[pair] <= PRESET_PAIR_W'(preset_part_r[2*pair])
+              + (PRESET_PAIR_W'(preset_part_r[2*pair+1]) << PRESET_SLICE_W);
+        end
+      end
+      if (preset_valid_r[2]) begin
+        preset_raw_r <= preset_raw;
+      end
+    end
+  end
+
+  assign preset_raw = DUTY_W'((PRESET_PRODUCT_W'(preset_pair_r[0])
+      + (PRESET_PRODUCT_W'(preset_pair_r[1]) << (2 * PRESET_SLICE_W))) >> VIN_GAIN_FRAC);
+
+  // Same order as the history clamp, so crossed limits give DMAX
+  always_comb begin
+    if (preset_raw_r < cur_r.duty_min) begin
+      preset_duty = (cur_r.duty_min > cur_r.duty_max) ? cur_r.duty_max : cur_r.duty_min;
+    end else if (preset_raw_r > cur_r.duty_max) begin
+      preset_duty = cur_r.duty_max;
+    end else begin
+      preset_duty = preset_raw_r;
+    end
+  end
+
+  // Y0 stays in place of the two history outputs until real outputs have shifted in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      y0_r          <= '0;
+      preset_load_r <= 1'b0;
+      y1_preset_r   <= 1'b0;
+      y2_preset_r   <= 1'b0;
+    end else begin
+      preset_load_r <= preset_valid_r[PRESET_STAGES-1];
+      if (preset_valid_r[PRESET_STAGES-1]) begin
+        y0_r <= $signed(ACC_W'({preset_duty, {DUTY_SHIFT{1'b0}}}));
+      end
+      if (preset_start) begin
+        y1_preset_r <= 1'b1;
+        y2_preset_r <= 1'b1;
+      end else if (shift_history) begin
+        y1_preset_r <= 1'b0;
+        y2_preset_r <= y1_preset_r;
+      end
+    end
+  end
+
   // Product selection
   logic        [STEP_W-2:0] issue_index;
   logic                     issue_bank;
@@ -270,8 +380,8 @@ module nvr_comp_rail
 
   always_comb begin
     case (o_issue_op)
-      OP_A2:   o_issue_operand = y1_r;
-      OP_A3:   o_issue_operand = y2_r;
+      OP_A2:   o_issue_operand = y1_preset_r ? y0_r : y1_r;
+      OP_A3:   o_issue_operand = y2_preset_r ? y0_r : y2_r;
       OP_A1:   o_issue_operand = y_r;
       default: o_issue_operand = {issue_error, {ERR_SHIFT{1'b0}}};
     endcase
@@ -279,8 +389,6 @@ module nvr_comp_rail
   end
 
   // History, shifted when a1 y[n] issues
-  logic shift_history;
-
   assign shift_history = o_issue_valid && (o_issue_op == OP_A1);
 
   always_ff @(posedge i_clk) begin
@@ -334,7 +442,9 @@ module nvr_comp_rail
     end else begin
       partial_done_r <= product_valid_r && (product_op_r == OP_A1);
       output_valid_r <= product_valid_r && (product_op_r == OP_B0);
-      if (product_valid_r) begin
+      if (preset_load_r) begin
+        partial_r <= y0_r;
+      end else if (product_valid_r) begin
         case (product_op_r)
           OP_B0:   output_r <= sat_add(partial_r, product_r);
           OP_B1:   partial_r <= product_r;
@@ -742,6 +852,89 @@ module nvr_comp_rail
   endproperty
   a_product_registered :
   assert property (p_product_registered);
+
+  // Preset from the first sample of a soft start, which is never held
+  property p_preset_fresh;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    preset_start |-> !hold_valid_r && (i_rail_state == RAIL_SOFT_START);
+  endproperty
+  a_preset_fresh :
+  assert property (p_preset_fresh);
+
+  // The preset reaches only the first output and the first two history reads
+  logic       preset_busy_r;
+  logic       output_seen_r;
+  logic [1:0] shift_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      preset_busy_r <= 1'b0;
+      output_seen_r <= 1'b0;
+      shift_count_r <= '0;
+    end else begin
+      if (preset_start) begin
+        preset_busy_r <= 1'b1;
+      end else if (preset_load_r) begin
+        preset_busy_r <= 1'b0;
+      end
+      if (output_valid_r) begin
+        output_seen_r <= 1'b1;
+      end
+      if (shift_history && (shift_count_r != '1)) begin
+        shift_count_r <= shift_count_r + 2'd1;
+      end
+    end
+  end
+
+  property p_preset_first_output;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    preset_load_r |-> !output_seen_r && !product_valid_r && (partial_r == '0);
+  endproperty
+  a_preset_first_output :
+  assert property (p_preset_first_output);
+
+  property p_preset_ready;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (product_valid_r && (product_op_r == OP_B0)) || (o_issue_valid && (o_issue_op == OP_A2))
+    |-> !preset_busy_r && !preset_load_r;
+  endproperty
+  a_preset_ready :
+  assert property (p_preset_ready);
+
+  property p_preset_history;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (shift_count_r != '0) |-> !y1_preset_r && ((shift_count_r == 2'd1) || !y2_preset_r);
+  endproperty
+  a_preset_history :
+  assert property (p_preset_history);
+
+  // Y0 against the rule, computed here with a plain multiply
+  logic [   VCODE_W-1:0] check_code_r;
+  logic [VIN_GAIN_W-1:0] check_gain_r;
+  logic [    DUTY_W-1:0] check_raw;
+  logic [    DUTY_W-1:0] check_duty;
+
+  always_ff @(posedge i_clk) begin
+    if (preset_start) begin
+      check_code_r <= i_vsample;
+      check_gain_r <= ((i_rail_cfg.vin_gain >= VIN_GAIN_W'(VIN_GAIN_MIN))
+          && (i_rail_cfg.vin_gain <= VIN_GAIN_W'(VIN_GAIN_MAX))) ? i_rail_cfg.vin_gain : '0;
+    end
+  end
+
+  assign check_raw = DUTY_W'((PRESET_PRODUCT_W'(check_code_r) * PRESET_PRODUCT_W'(check_gain_r))
+      >> VIN_GAIN_FRAC);
+  assign check_duty = (check_raw > cur_r.duty_min)
+      ? ((check_raw < cur_r.duty_max) ? check_raw : cur_r.duty_max)
+      : ((cur_r.duty_min < cur_r.duty_max) ? cur_r.duty_min : cur_r.duty_max);
+
+  property p_preset_value;
+    @(posedge i_clk) disable iff (!i_rst_n) preset_load_r |-> y0_r == $signed(
+        ACC_W'({check_duty, {DUTY_SHIFT{1'b0}}})
+    );
+  endproperty
+  a_preset_value :
+  assert property (p_preset_value);
 `endif
 
 endmodule

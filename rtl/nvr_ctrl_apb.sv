@@ -47,7 +47,7 @@ module nvr_ctrl_apb
 );
 
   localparam int GLOBAL_WORDS = 12;
-  localparam int RAIL_WORDS = 27;
+  localparam int RAIL_WORDS = 28;
   localparam int PHASE_WORDS = 7;
   localparam int BLOCK_W = 4;
   localparam int PHASE_SEL_W = 6;

@@ -4,7 +4,8 @@
 // The sequencer follows EN and the protection state. Soft start holds the slewed target at zero
 // until the first sample it hands to the compensator, loads that sample, and then walks toward
 // the committed target in a 12.16 accumulator whose compare logic avoids a carry chain in series
-// with the step adder. A soft start whose output reads discharged releases the low-side hold-off.
+// with the step adder. A soft start whose output reads discharged, or whose VIN_GAIN is legal,
+// has no low-side hold-off.
 module nvr_ctrl_rail
   import nvr_pkg::*;
 (
@@ -121,6 +122,7 @@ module nvr_ctrl_rail
         word[FAST_ADD_LEVEL_LSB+:FAST_ADD_LEVEL_W] = cfg.fast_level;
         word[FAST_ADD_HOLD_LSB+:FAST_ADD_HOLD_W]   = cfg.fast_hold;
       end
+      RREG_FEEDFORWARD: word[FEEDFORWARD_VIN_GAIN_LSB+:FEEDFORWARD_VIN_GAIN_W] = cfg.vin_gain;
       RREG_SHARE: begin
         word[SHARE_KP_LSB+:SHARE_KP_W] = cfg.share_kp;
         word[SHARE_KI_LSB+:SHARE_KI_W] = cfg.share_ki;
@@ -186,6 +188,7 @@ module nvr_ctrl_rail
         result.fast_level = word[FAST_ADD_LEVEL_LSB+:FAST_ADD_LEVEL_W];
         result.fast_hold  = word[FAST_ADD_HOLD_LSB+:FAST_ADD_HOLD_W];
       end
+      RREG_FEEDFORWARD: result.vin_gain = word[FEEDFORWARD_VIN_GAIN_LSB+:FEEDFORWARD_VIN_GAIN_W];
       RREG_SHARE: begin
         result.share_kp = word[SHARE_KP_LSB+:SHARE_KP_W];
         result.share_ki = word[SHARE_KI_LSB+:SHARE_KI_W];
@@ -217,7 +220,8 @@ module nvr_ctrl_rail
   endfunction
 
   function automatic logic is_shadowed(input logic [7:0] offset);
-    return ((offset >= RREG_PERIOD) && (offset <= RREG_VTRIM)) || (offset == RREG_FAST_ADD);
+    return ((offset >= RREG_PERIOD) && (offset <= RREG_VTRIM)) || (offset == RREG_FAST_ADD)
+        || (offset == RREG_FEEDFORWARD);
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] byte_mask(input logic [3:0] strb);
@@ -512,9 +516,13 @@ module nvr_ctrl_rail
     end
   end
 
-  // No sinking while the soft start ramp rises from a charged output
+  // No sinking while the soft start ramp rises from a charged output. A preset duty matches the
+  // output, so with a legal VIN_GAIN the phases switch synchronously from their first pulse.
+  logic preset_on;
+
+  assign preset_on = (preset_gain(active_r.vin_gain) != '0);
   assign o_soft_rising = (state_r == RAIL_SOFT_START) && ((waiting_r && !load) || below)
-      && !released_r;
+      && !released_r && !preset_on;
 
   // Telemetry averages
   // The voltage average is never negative, so its sign bit goes unread
@@ -694,6 +702,12 @@ module nvr_ctrl_rail
 
   a_released_not_rising :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) released_r |-> !o_soft_rising);
+
+  // No hold-off with the preset on
+  a_preset_not_rising :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (active_r.vin_gain >= VIN_GAIN_W'(VIN_GAIN_MIN))
+      && (active_r.vin_gain <= VIN_GAIN_W'(VIN_GAIN_MAX)) |-> !o_soft_rising);
 
   // A commit copies the whole shadow in one edge, FAST_ADD included
   a_commit_copies :

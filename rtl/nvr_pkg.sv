@@ -49,6 +49,12 @@ package nvr_pkg;
   localparam int DUTY_SHIFT = 14;
   localparam int BOOST_THR_W = 12;
   localparam int BOOST_SHIFT_W = 4;
+  localparam int VIN_GAIN_W = 16;
+  localparam int VIN_GAIN_FRAC = 12;
+
+  // VIN_GAIN for a stage input of 20 V and of 4.5 V, round(134217.728 / Vin)
+  localparam int VIN_GAIN_MIN = 6711;
+  localparam int VIN_GAIN_MAX = 29826;
 
   // Coefficient index within a bank
   localparam int COEF_B0 = 0;
@@ -134,6 +140,7 @@ package nvr_pkg;
     logic bank_select;
     logic signed [VOFFSET_W-1:0] voffset;
     logic [VGAIN_W-1:0] vgain;
+    logic [VIN_GAIN_W-1:0] vin_gain;
   } rail_cfg_t;
 
   // Per-rail settings that act at once, not shadowed
@@ -261,6 +268,7 @@ package nvr_pkg;
   localparam logic [7:0] RREG_FAULT_STATUS = 8'h60;
   localparam logic [7:0] RREG_WINDOW = 8'h64;
   localparam logic [7:0] RREG_FAST_ADD = 8'h68;
+  localparam logic [7:0] RREG_FEEDFORWARD = 8'h6C;
 
   // Coefficients at COEF_BASE + rail * COEF_RAIL_STRIDE + bank * COEF_BANK_STRIDE + index * 4
   localparam logic [11:0] COEF_BASE = 12'h400;
@@ -444,6 +452,8 @@ package nvr_pkg;
   localparam int FAST_ADD_LEVEL_W = 12;
   localparam int FAST_ADD_HOLD_LSB = 16;
   localparam int FAST_ADD_HOLD_W = 8;
+  localparam int FEEDFORWARD_VIN_GAIN_LSB = 0;
+  localparam int FEEDFORWARD_VIN_GAIN_W = 16;
 
   // Coefficient word
   localparam int COEF_VALUE_LSB = 0;
@@ -503,6 +513,16 @@ package nvr_pkg;
       4'd12: recip = 17'd5461;
       default: recip = 17'd0;
     endcase
+  endfunction
+
+  // A VIN_GAIN outside the legal input range acts as 0. A value written in volts or for the
+  // wrong bus would otherwise drop the soft-start hold-off with a preset far too small.
+  function automatic logic [VIN_GAIN_W-1:0] preset_gain(input logic [VIN_GAIN_W-1:0] gain);
+    if ((gain < VIN_GAIN_W'(VIN_GAIN_MIN)) || (gain > VIN_GAIN_W'(VIN_GAIN_MAX))) begin
+      preset_gain = '0;
+    end else begin
+      preset_gain = gain;
+    end
   endfunction
 
   // Four-bit reversal for the dither sequence

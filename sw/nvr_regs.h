@@ -55,6 +55,7 @@
 #define NVR_RREG_FAULT_STATUS 0x60u
 #define NVR_RREG_WINDOW 0x64u
 #define NVR_RREG_FAST_ADD 0x68u
+#define NVR_RREG_FEEDFORWARD 0x6Cu
 
 /* Coefficients */
 #define NVR_COEF_BASE 0x400u
@@ -333,6 +334,13 @@
 #define NVR_FAST_ADD_LEVEL_MASK 0x00000FFFu
 #define NVR_FAST_ADD_HOLD_SHIFT 16u
 #define NVR_FAST_ADD_HOLD_MASK 0x00FF0000u
+
+/* FEEDFORWARD, VIN_GAIN = round(134217.728 / Vin[V]), unsigned Q4.12 */
+#define NVR_FEEDFORWARD_VIN_GAIN_SHIFT 0u
+#define NVR_FEEDFORWARD_VIN_GAIN_MASK 0x0000FFFFu
+/* Legal VIN_GAIN, a stage input of 20 V down to 4.5 V. Any other value acts as 0. */
+#define NVR_VIN_GAIN_MIN 6711u
+#define NVR_VIN_GAIN_MAX 29826u
 
 /* Coefficient word, signed Q3.20, reads back sign-extended */
 #define NVR_COEF_VALUE_SHIFT 0u

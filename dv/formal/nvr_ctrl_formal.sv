@@ -182,6 +182,10 @@ module nvr_ctrl_formal
   assert property (@(posedge i_clk)
       !live_r || (rail_cfg[0].bank_select == active_q.bank_select) || commit[0]);
 
+  p_feedforward_atomic :
+  assert property (@(posedge i_clk)
+      !live_r || (rail_cfg[0].vin_gain == active_q.vin_gain) || commit[0]);
+
   // Commit copies the whole shadow
   p_commit_copies_shadow :
   assert property (@(posedge i_clk) !live_r || !commit[0] || (rail_cfg[0] == shadow_q));

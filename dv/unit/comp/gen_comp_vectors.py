@@ -10,7 +10,8 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 from case_file import read_case, read_coefficients  # noqa: E402
-from nvr_model import (CompConfig, CompensatorRail, droop_codes, ontime_of, sat)  # noqa: E402
+from nvr_model import (DUTY_SHIFT, CompConfig, CompensatorRail, droop_codes, ontime_of,  # noqa: E402
+                       sat)
 
 CASES = os.path.join(HERE, "..", "..", "tests", "cases")
 
@@ -27,6 +28,7 @@ SAMPLE = 9
 CHECK_ONTIME = 10
 CHECK_SWAP = 11
 DRIVE = 12
+FEEDFORWARD = 13
 
 RAIL_OFF = 0
 RAIL_SOFT_START = 1
@@ -42,6 +44,42 @@ BUSY_OWN = 16
 BUSY_OTHER = 15
 TRACE_OWN = 15
 TRACE_OTHER = 14
+
+
+class PresetRail(CompensatorRail):
+    """The model's filter with the soft-start preset of the interface specification.
+
+    The first output takes p[0] = Y0 as it stands and the history starts at Y0 with zero errors.
+    """
+
+    def clear(self):
+        super().clear()
+        self.first_partial = None
+
+    def load_preset(self, y0):
+        self.errors = [0, 0, 0]
+        self.outputs = [y0, y0, y0]
+        self.first_partial = y0
+
+    def partial(self, coefs):
+        if self.first_partial is not None:
+            value = self.first_partial
+            self.first_partial = None
+            return value
+        return super().partial(coefs)
+
+
+# Legal VIN_GAIN, a stage input of 20 V down to 4.5 V. Any other value acts as 0.
+VIN_GAIN_MIN = 6711
+VIN_GAIN_MAX = 29826
+
+
+def preset_of(code, vin_gain, dmin, dmax):
+    """Y0 = min(max((v * VIN_GAIN) >> 12, DMIN), DMAX) << 14."""
+    if not VIN_GAIN_MIN <= vin_gain <= VIN_GAIN_MAX:
+        vin_gain = 0
+    duty = min(max((code * vin_gain) >> 12, dmin), dmax)
+    return duty << DUTY_SHIFT
 
 
 def own_cycle(rail, cycle):
@@ -69,6 +107,7 @@ class RailPlan:
         self.banks = [list(bank0), list(bank1)]
         self.last_cycle = 0
         self.drives = []
+        self.vin_gain = 0
 
     def drive_count(self, cycle, count):
         """Driving phase count Nd from this cycle on."""
@@ -93,6 +132,10 @@ class RailPlan:
         self.add(cycle, COMMIT)
         self.period = c["period"]
 
+    def set_feedforward(self, cycle, vin_gain):
+        self.vin_gain = vin_gain
+        self.add(cycle, FEEDFORWARD, vin_gain)
+
     def write_bank(self, cycle, bank, values):
         self.banks[bank] = list(values)
         for index, value in enumerate(values):
@@ -112,7 +155,7 @@ class RailPlan:
 
 def expected_outputs(plan):
     """Replay the rail's events through the model to get duties, trace cycles and raw errors."""
-    comp = CompensatorRail()
+    comp = PresetRail()
     cfg = {"period": 600, "dmin": 0, "dmax": 0x4000, "boost_en": 0, "thr": 0, "shift": 0,
            "droop": 0, "bank": 0}
     banks = [[0] * 7, [0] * 7]
@@ -132,8 +175,13 @@ def expected_outputs(plan):
     last_duty = 0
     events = sorted(plan.events, key=lambda e: (e[0], e[1]))
     checks = []
+    vin_gain = 0
+    vin_gain_cycle = -100
+    fresh = True
 
     def compute(sample):
+        if sample["preset"] is not None:
+            comp.load_preset(sample["preset"])
         result = comp.step(sample["error"], banks[sample["bank"]], sample["cfg"], count=sample["count"])
         outputs.append((sample["cycle"], result.duty, result.ontime, trace_cycle(plan.rail, sample["start"])))
         return result.duty
@@ -183,9 +231,20 @@ def expected_outputs(plan):
             else:
                 prot = values[0]
             if was_accepting and not accepting():
-                if any(trace_cycle(plan.rail, s["start"]) >= cycle and not s["replaced"] for s in queue):
-                    raise SystemExit(f"rail {plan.rail} update in flight at the state change at {cycle}")
+                # An update whose trace is still two or more cycles away is abandoned
+                for s in queue:
+                    trace = trace_cycle(plan.rail, s["start"])
+                    if s["replaced"] or trace < cycle:
+                        continue
+                    if trace <= cycle + 1:
+                        raise SystemExit(f"rail {plan.rail} duty trace next to the state change at {cycle}")
+                    s["replaced"] = True
                 free_at = -100
+            if not accepting():
+                fresh = True
+        elif kind == FEEDFORWARD:
+            vin_gain = values[0]
+            vin_gain_cycle = cycle
         elif kind == TARGET:
             target = values[0]
         elif kind == CURRENT:
@@ -201,6 +260,12 @@ def expected_outputs(plan):
             used_droop = droop if cycle - droop_cycle >= 4 else droop_old
             error = sat(target - used_droop - values[0], 16)
             errors.append((cycle, error))
+            preset = None
+            if fresh:
+                if cycle == vin_gain_cycle:
+                    raise SystemExit(f"rail {plan.rail} VIN_GAIN written in the cycle of the first sample")
+                preset = preset_of(values[0], vin_gain, cfg["dmin"], cfg["dmax"])
+                fresh = False
             held_sample = queue[-1] if queue and queue[-1]["held"] and not queue[-1]["replaced"] else None
             if held_sample and cycle < held_sample["start"]:
                 # The held sample is replaced and this one takes its place
@@ -216,8 +281,10 @@ def expected_outputs(plan):
                 start = cycle
                 held = False
             free_at = free_after(plan.rail, start)
+            if preset is not None and held:
+                raise SystemExit(f"rail {plan.rail} first sample of a soft start held at {cycle}")
             sample = {"cycle": cycle, "start": start, "error": error, "held": held, "replaced": False,
-                      "bank": next_bank, "count": plan.drive_at(cycle),
+                      "bank": next_bank, "count": plan.drive_at(cycle), "preset": preset,
                       "cfg": CompConfig(cfg["dmin"], cfg["dmax"], cfg["boost_en"], cfg["thr"], cfg["shift"],
                                         cfg["period"])}
             queue.append(sample)
@@ -291,6 +358,7 @@ def rail_zero(bank0, bank1, garbage, load_step, windup):
     cycle = plan.last_cycle + 100
     plan.set_cfg(cycle, dmax=0xE000)
     saturation(plan, cycle + 50)
+    preset_starts(plan, plan.last_cycle + 100)
     return plan
 
 
@@ -315,7 +383,60 @@ def rail_one(bank0, bank1, garbage, release):
     for index in range(5):
         plan.sample(cycle + 10 + 7 * index, 4095, 3900)
     plan.set_state(cycle + 200, RAIL_OFF)
+    preset_starts(plan, cycle + 300)
     return plan
+
+
+# Preset cases: VIN_GAIN, DMIN, DMAX, first code, the target's steps per sample, first sample in
+# an own cycle. 11185 is 12 V, 22369 is 6 V, and 6711 and 29826 are the ends of the legal range.
+PRESET_CASES = (
+    (11185, 0, 0x4000, 1440, 2, False),
+    (11185, 0, 0x4000, 1440, 2, True),
+    (11185, 0, 0x4000, 240, 4, False),
+    (0, 1000, 0x4000, 1440, 0, False),
+    (0, 1000, 0x4000, 1440, 0, True),
+    (22369, 0, 0x1200, 3000, 0, False),
+    (11185, 5000, 3000, 1440, 0, True),
+    (29826, 0, 0xE000, 4095, 0, False),
+    (6711, 0, 0xE000, 100, 1, True),
+    (6710, 300, 0xE000, 1440, 1, False),
+    (29827, 0, 0xE000, 1440, 0, True),
+    (12, 0, 0xE000, 1440, 0, False),
+)
+
+
+def preset_starts(plan, cycle):
+    """Soft starts from a preset, six outputs each, then one whose first update is abandoned."""
+    for vin_gain, dmin, dmax, code, step, own in PRESET_CASES:
+        cycle = soft_start(plan, cycle, vin_gain, dmin, dmax, code, step, own, samples=6)
+
+    # Abandoned before its duty, then a new soft start presets from its own first sample
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    plan.set_cfg(cycle + 10, dmin=0, dmax=0x4000)
+    plan.set_feedforward(cycle + 12, 11185)
+    plan.set_state(cycle + 30, RAIL_SOFT_START)
+    first = cycle + 40 + (0 if own_cycle(plan.rail, cycle + 40) else 1)
+    plan.sample(first, 1700, 1700)
+    plan.set_state(first + 5, RAIL_FAULT, PROT_HICCUP)
+    plan.set_state(first + 60, RAIL_SOFT_START)
+    code = 1200
+    for index in range(6):
+        plan.sample(first + 100 + 50 * index, code - index, code + index)
+    plan.set_feedforward(first + 500, 0)
+    plan.last_cycle = first + 500
+
+
+def soft_start(plan, cycle, vin_gain, dmin, dmax, code, step, own, samples):
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    plan.set_cfg(cycle + 10, dmin=dmin, dmax=dmax)
+    plan.set_feedforward(cycle + 12, vin_gain)
+    plan.set_state(cycle + 30, RAIL_SOFT_START)
+    first = cycle + 40
+    if own_cycle(plan.rail, first) != own:
+        first += 1
+    for index in range(samples):
+        plan.sample(first + 50 * index, code, code + step * index)
+    return first + 50 * samples + 50
 
 
 def burst(plan, cycle, value, target):

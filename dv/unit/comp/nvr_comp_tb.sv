@@ -20,6 +20,7 @@ module nvr_comp_tb;
   localparam int EV_CHECK_ONTIME = 10;
   localparam int EV_CHECK_SWAP = 11;
   localparam int EV_DRIVE = 12;
+  localparam int EV_FEEDFORWARD = 13;
   localparam int EV_END = 99;
 
   typedef struct {
@@ -229,6 +230,7 @@ module nvr_comp_tb;
       EV_PROT: prot_state[r] = prot_state_e'(item.value[0]);
       EV_TARGET: target[r] = VCODE_W'(item.value[0]);
       EV_DRIVE: drive_count[r] = COUNT_W'(item.value[0]);
+      EV_FEEDFORWARD: rail_cfg[r].vin_gain = VIN_GAIN_W'(item.value[0]);
       EV_BOUNDARY: boundary[r] = 1'b1;
       EV_CURRENT: begin
         rail_current_valid[r] = 1'b1;
