@@ -15,6 +15,11 @@ COEF_W = 24
 NUM_COEFS = 7
 ERR_SHIFT = 16
 DUTY_SHIFT = 14
+VIN_GAIN_FRAC = 12
+
+# VIN_GAIN outside 20 V to 4.5 V acts as 0, for the preset and for the low side
+VIN_GAIN_MIN = 6711
+VIN_GAIN_MAX = 29826
 LATENCY_LIMIT = 40
 SENSE_CYCLES = 4
 PERIOD_MIN = 300
@@ -141,6 +146,7 @@ RAIL_REGS = {
     0x60: ("FAULT_STATUS", "RO", 0, 0),
     0x64: ("WINDOW", "RO", 0, 0x00000FFF),
     0x68: ("FAST_ADD", "S", 0x00FF0FFF, 0),
+    0x6C: ("FEEDFORWARD", "S", 0x0000FFFF, 0),
 }
 
 PHASE_REGS = {
@@ -189,6 +195,15 @@ def current_average(valley, peak, zero, gain):
 
 def ontime_of(duty, period):
     return (duty * period) >> 12
+
+
+def legal_gain(field):
+    return field if VIN_GAIN_MIN <= field <= VIN_GAIN_MAX else 0
+
+
+def preset_duty(value, field, cfg):
+    """d0 = min(max((v * VIN_GAIN) >> 12, DMIN), DMAX)"""
+    return min(max((value * legal_gain(field)) >> VIN_GAIN_FRAC, cfg.dmin), cfg.dmax)
 
 
 def strobe_mask(strb):
@@ -245,12 +260,22 @@ class CompensatorRail:
     def clear(self):
         self.errors = [0, 0, 0]
         self.outputs = [0, 0, 0]
+        self.preset_sum = None
 
     def copy(self):
         other = CompensatorRail()
         other.errors = list(self.errors)
         other.outputs = list(self.outputs)
+        other.preset_sum = self.preset_sum
         return other
+
+    def preset(self, duty):
+        """Soft-start preset: the next output's partial sum is Y0 itself, and every y of the history
+        is Y0 with the errors at 0."""
+        start = duty << DUTY_SHIFT
+        self.errors = [0, 0, 0]
+        self.outputs = [start, start, start]
+        self.preset_sum = start
 
     def partial(self, coefs):
         b0, b1, b2, b3, a1, a2, a3 = coefs
@@ -272,7 +297,12 @@ class CompensatorRail:
         """Run one sample with the seven coefficients of its output, normalized by the active count."""
         error = sat(error, 16)
         scaled = normalize(error, count)
-        partial = self.partial(coefs)
+        # The three rounded a-products of Y0 can sum to Y0 - 1, so output 0 takes Y0 as it is
+        if self.preset_sum is not None:
+            partial = self.preset_sum
+            self.preset_sum = None
+        else:
+            partial = self.partial(coefs)
         output = sat(partial + round20(coefs[0] * (scaled << ERR_SHIFT)), 32)
         history = min(max(output, cfg.dmin << DUTY_SHIFT), cfg.dmax << DUTY_SHIFT)
 
@@ -333,6 +363,7 @@ class Sample:
     banks: list
     config: CompConfig
     traced_at: int = 0
+    gain: int = None
     replaced: bool = False
     optional: bool = False
     ends_swap: bool = False
@@ -1277,8 +1308,11 @@ class TraceModel:
         if cycle > self.trace_end:
             return
         if rail.state == RAIL_OFF:
-            # A rail turned off between strobe and hand-over drops the sample
-            check.ok(traced is None, f"E @{cycle} rail {index}: sample handed over on an off rail")
+            # A sample strobed while the rail was on may still be handed over after the rail went
+            # off (Voltage ADC). The compensator does not take it, so it gives no duty.
+            if traced is not None:
+                check.ok(traced[0] == value, f"E @{cycle} rail {index}: trimmed {traced[0]}, expected {value} "
+                         f"from the strobe at {strobe}")
             return
         if traced is not None:
             check.ok(traced[0] == value, f"E @{cycle} rail {index}: trimmed {traced[0]}, expected {value} "
@@ -1332,6 +1366,8 @@ class TraceModel:
 
         sample = Sample(strobe, cycle, start, value, target, droops, counts, rail.next_banks,
                         rail.cfg_at(cycle), traced_at)
+        if first:
+            sample.gain = rail.commits_before(cycle)["FEEDFORWARD"] & 0xFFFF
         rail.held = sample if start > cycle else None
         rail.pending.append(sample)
         rail.next_banks = [rail.bank_at(start)]
@@ -1433,6 +1469,8 @@ class TraceModel:
                 for count in sample.counts:
                     error = sat(sample.target - droop - sample.value, 16)
                     trial = rail.comp.copy()
+                    if sample.gain is not None:
+                        trial.preset(preset_duty(sample.value, sample.gain, sample.config))
                     result = trial.step(error, rail.coef[bank], sample.config, count)
                     candidates.append((result, trial, bank, droop, count))
         match = [c for c in candidates if c[0].duty == value]
@@ -2003,13 +2041,25 @@ class TraceModel:
 
     def rising(self, rail, cycle):
         """Soft start before its first sample, or with the target below the committed one, until a
-        discharged sample releases the low side."""
+        discharged sample releases the low side. A legal VIN_GAIN has no hold-off."""
         if rail.released_from is not None and cycle >= rail.released_from:
+            return False
+        if self.preset_mode_near(rail, cycle):
             return False
         if rail.slew is None:
             return True
         self.slew_advance(rail, cycle)
         return rail.slew[0] < rail.active["VTARGET"] << 16
+
+    def preset_mode_near(self, rail, cycle):
+        """A legal VIN_GAIN active in the cycle or in the period before it, within this soft
+        start. The modulators read the mode at each phase's own period start, which the model does
+        not place, so a period that may have begun under a non-zero VIN_GAIN is not judged."""
+        reach = max(cycle - PERIOD_MAX - 2, rail.state_cycle - 1)
+        regs = rail.commits_before(reach)
+        if legal_gain(regs["FEEDFORWARD"] & 0xFFFF):
+            return True
+        return any(legal_gain(values["FEEDFORWARD"] & 0xFFFF) for moved, values in rail.commits if reach < moved <= cycle)
 
     def enable_rise_event(self, cycle, phase, index):
         if index >= self.num_rails:

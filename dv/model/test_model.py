@@ -5,8 +5,8 @@ import sys
 
 sys.dont_write_bytecode = True
 
-from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, TraceModel, normalize, ontime_of, round20,
-                       sat, trim_voltage)
+from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, TraceModel, normalize, ontime_of, preset_duty,
+                       round20, sat, trim_voltage)
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -81,7 +81,7 @@ def requests(start, periods, period=600, step=STEP_SMALL, count=4):
     return [f"Q {start + n * period + k * step + 1} 0" for n in range(periods) for k in range(count)]
 
 
-def synthetic_trace(corrupt=None):
+def synthetic_trace(corrupt=None, gain=0, expected_gain=None):
     """A small-build rail-0 run written the way the top-level testbench logs it."""
     lines = []
     cycle = 10
@@ -100,6 +100,9 @@ def synthetic_trace(corrupt=None):
     cycle += 3
     lines.append(f"W {cycle} 0x144 0x0 15 0")
     cycle += 3
+    if gain:
+        lines.append(f"W {cycle} 0x16c 0x{gain:x} 15 0")
+        cycle += 3
     lines.append(f"W {cycle} 0x100 0x100 2 0")
     lines.append(f"C {cycle + 1} 0")
     cycle += 3
@@ -125,6 +128,8 @@ def synthetic_trace(corrupt=None):
         target = raw if number == 0 else 1600
         lines.append(f"V {strobe} 0 {raw}")
         lines.append(f"E {strobe + 4} 0 {raw} {target}")
+        if number == 0:
+            rail.preset(preset_duty(raw, gain if expected_gain is None else expected_gain, cfg))
         result = rail.step(target - raw, COEFS, cfg, 4)
         duty = result.duty
         if number == corrupt:
@@ -174,6 +179,80 @@ def test_replay():
     lines = [line for line in synthetic_trace() if line != f"Q {synthetic_start() + 151} 0"]
     check = TraceModel(1, 4).replay(lines)
     expect(check.failed >= 1, "a missing voltage request is found")
+
+
+def test_preset():
+    # Worked example of the specification: 12 V, first sample 1440
+    coefs = COEFS
+    cfg = CompConfig(dmin=0, dmax=0xE000, period=600)
+    d0 = preset_duty(1440, 11185, cfg)
+    expect(d0 == 3932, "d0 at 1440 codes and 12 V")
+    rail = CompensatorRail()
+    rail.preset(d0)
+    first = rail.step(0, coefs, cfg)
+    expect(first.partial == 64421888 and first.output == 64421888 and first.duty == 3932, "output 0 is Y0")
+    expect(rail.outputs == [64421888] * 3 and rail.errors == [0, 0, 0], "history after output 0")
+
+    # Output 1 adds a2 Y0, a3 Y0 and a1 y[0] to the zero error terms
+    second = rail.step(-4, coefs, cfg)
+    partial = 0
+    for coef in (coefs[5], coefs[6], coefs[4]):
+        partial = sat(partial + round20(coef * 64421888), 32)
+    expect(second.partial == partial, "output 1 partial sum")
+    third = rail.step(2, coefs, cfg)
+    partial = 0
+    for coef, operand in ((coefs[1], second.normalized << 16), (coefs[5], first.history), (coefs[6], 64421888),
+                          (coefs[4], second.history)):
+        partial = sat(partial + round20(coef * operand), 32)
+    expect(third.partial == partial, "output 2 reads Y0 for y[-1]")
+
+    # Preset off with DMIN 0 is the zero history exactly
+    plain = CompensatorRail()
+    preset = CompensatorRail()
+    preset.preset(preset_duty(1440, 0, cfg))
+    same = all(plain.step(e, coefs, cfg) == preset.step(e, coefs, cfg) for e in (12, -7, 30, 0, -250, 5))
+    expect(same, "VIN_GAIN 0 and DMIN 0 match the zero history")
+
+    # DMIN 1000 with the preset off holds an integrating set at DMIN with zero error
+    floor = CompConfig(dmin=1000, dmax=0xE000, period=600)
+    rail = CompensatorRail()
+    rail.preset(preset_duty(1440, 0, floor))
+    duties = [rail.step(0, coefs, floor).duty for _ in range(200)]
+    expect(duties == [1000] * 200, "DMIN 1000 held with zero error")
+
+    # The clamps apply min after max
+    expect(preset_duty(4000, 29826, CompConfig(dmin=0, dmax=0x4000)) == 0x4000, "d0 clamped at DMAX")
+    expect(preset_duty(4000, 29826, CompConfig(dmin=0x5000, dmax=0x4000)) == 0x4000, "DMIN above DMAX gives DMAX")
+    expect(preset_duty(4095, 29826, CompConfig(dmin=0, dmax=0xFFFF)) == 29818, "largest product")
+
+    # Outside 6711 to 29826 the field acts as 0
+    wide = CompConfig(dmin=100, dmax=0xFFFF)
+    expect([preset_duty(1440, gain, wide) for gain in (12, 6710, 6711, 29826, 29827, 0xFFFF)] ==
+           [100, 100, 2359, 10485, 100, 100], "legal range of VIN_GAIN")
+
+    # Trace replay with FEEDFORWARD committed before EN
+    check = TraceModel(1, 4).replay(synthetic_trace(gain=11185))
+    for message in check.messages:
+        print(f"FAIL preset replay: {message}")
+    expect(check.failed == 0, "preset trace passes")
+    check = TraceModel(1, 4).replay(synthetic_trace(gain=11185, expected_gain=0))
+    expect(check.failed >= 1, "a soft start without its preset is found")
+    check = TraceModel(1, 4).replay(synthetic_trace(gain=0, expected_gain=11185))
+    expect(check.failed >= 1, "a preset with VIN_GAIN 0 is found")
+
+    # Low side in a rising soft start: held off with VIN_GAIN 0, synchronous with the preset on
+    def soft_start(gain):
+        lines = ["W 4 0x01c 0x0 15 0", "W 7 0x144 0x0 15 0", "W 10 0x10c 0x640 15 0", "W 12 0x110 0x100 15 0",
+                 "W 13 0x120 0x06400640 15 0", "W 16 0x148 0x1 15 0", f"W 17 0x16c 0x{gain:x} 15 0",
+                 "W 19 0x100 0x101 3 0", "C 20 0", "S 20 0 1", "V 100 0 1000", "E 104 0 1000 1000",
+                 f"D 119 0 {preset_duty(1000, gain, CompConfig())}", "P 300 0 1 0 1", "P 340 0 0 0 1", "P 348 0 0 1 1",
+                 "P 590 0 0 0 1", "I 624 0 0", "I 1224 0 0"]
+        lines += requests(20, 3) + [f"P 21 {phase} 0 0 1" for phase in range(4)]
+        return failures(sorted(lines, key=lambda text: int(text.split()[1])), 1, 4)
+
+    expect(soft_start(11185) == 0, "low side after the first pulse with the preset on")
+    expect(soft_start(0) == 1, "low side in a held-off soft start is found")
+    expect(soft_start(12) == 1, "VIN_GAIN 12 keeps the hold-off")
 
 
 def synthetic_start():
@@ -403,6 +482,7 @@ def main():
     test_arithmetic()
     test_first_output()
     test_clamps_and_boost()
+    test_preset()
     test_replay()
     test_hold()
     test_registers()

@@ -10,7 +10,7 @@ module nvr_tb
 ) ();
 
   localparam int HALF_PERIOD = 833;
-  localparam int RAIL_WORDS = 27;
+  localparam int RAIL_WORDS = 28;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -464,6 +464,7 @@ module nvr_tb
   `include "nvr_tests_review.svh"
   `include "nvr_tests_regulation.svh"
   `include "nvr_tests.svh"
+  `include "nvr_tests_preset.svh"
 `ifndef NVR_GLS
   `include "nvr_tests_cover.svh"
 `endif

@@ -192,7 +192,8 @@ function automatic int strobe_mask(input logic [3:0] strb);
 endfunction
 
 function automatic logic is_shadowed(input int index);
-  return index > RREG_STATUS / 4 && (index < RREG_VADC_TIMEOUT / 4 || index == RREG_FAST_ADD / 4);
+  return index > RREG_STATUS / 4 && (index < RREG_VADC_TIMEOUT / 4 || index == RREG_FAST_ADD / 4 ||
+                                     index == RREG_FEEDFORWARD / 4);
 endfunction
 
 function automatic void commit_mirror(input int rail, input logic from_request);
@@ -404,6 +405,16 @@ task automatic setup_rail(input int rail, input int period = 600, input int targ
   wr(rail_reg(rail, RREG_VADC_TIMEOUT), 200);
   write_bank(rail, 1);
   wr(rail_reg(rail, RREG_BANK), 1);
+  commit(rail);
+endtask
+
+// Soft-start preset for a stage input voltage, VIN_GAIN = round(134217.728 / Vin), committed
+function automatic int vin_gain_for(input real volts);
+  return int'(134217.728 / volts);
+endfunction
+
+task automatic set_vin_gain(input int rail, input real volts);
+  wr(rail_reg(rail, RREG_FEEDFORWARD), vin_gain_for(volts));
   commit(rail);
 endtask
 

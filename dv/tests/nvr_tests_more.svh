@@ -32,7 +32,7 @@ function automatic logic is_mapped(input logic [11:0] addr);
   if (addr < COEF_BASE) begin
     index = int'(addr - RAIL_BASE) / int'(RAIL_STRIDE);
     offset = int'(addr - RAIL_BASE) % int'(RAIL_STRIDE);
-    return index < NUM_RAILS && offset <= int'(RREG_FAST_ADD);
+    return index < NUM_RAILS && offset <= int'(RREG_FEEDFORWARD);
   end
   if (addr < PHASE_BASE) begin
     index = int'(addr - COEF_BASE) / int'(COEF_RAIL_STRIDE);
@@ -710,6 +710,7 @@ task automatic test_hiccup_restart_recovers();
   setup_default_map();
   setup_rail(0);
   wr(rail_reg(0, RREG_HICCUP), 4);
+  set_vin_gain(0, VIN);
   u_plant.set_load(0, 20.0, 0.0);
   enable_rail(0);
   wait_state(0, RAIL_RUN);

@@ -64,6 +64,7 @@ function automatic void build_reg_list();
     add_reg(rail_reg(r, RREG_FAULT_STATUS), "FAULT_STATUS", "RO", 0, 0);
     add_reg(rail_reg(r, RREG_WINDOW), "WINDOW", "RO", 32'h0000_0FFF, 0);
     add_reg(rail_reg(r, RREG_FAST_ADD), "FAST_ADD", "RW", 0, 32'h00FF_0FFF);
+    add_reg(rail_reg(r, RREG_FEEDFORWARD), "FEEDFORWARD", "RW", 0, 32'h0000_FFFF);
     for (int k = 0; k < NUM_COEFS; k++) begin
       add_reg(coef_reg(r, 0, k), "COEF0", "ACTIVE", 0, 32'h00FF_FFFF);
       add_reg(coef_reg(r, 1, k), "COEF1", "COEF", 0, 32'h00FF_FFFF);
