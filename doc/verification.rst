@@ -109,7 +109,8 @@ that tests use to time their stimulus come from the port grid: the first ``o_vad
 
 Most tests bring a rail up with a soft start of about 60,000 cycles (``SLEW`` 1748) and UV at
 1300 codes, and wait 40,000 cycles (150,000 in the small build) before they open a tight window.
-The wait prints when the output entered 1% of the target for good. It stays a fixed wait. With
+The wait starts once the rail is in run and prints the cycle, counted from there, from which the
+output stayed within 1% of the target. It stays a fixed wait. With
 the sets chosen by ``S`` the large-build tests at 1 MHz printed 11,000 to 18,000 cycles with six
 phases and 27,000 to 32,000 with twelve, and the small build 36,000 to 54,000. At 400 kHz with
 twelve phases the output still does not get there within 40,000 cycles, but it is within UV
@@ -137,7 +138,9 @@ Running the tests
 
 ``dv/run_top.py <build folder> [--build small|large] [pattern ...]`` builds the testbench once per
 build with Verilator, runs the selected tests in parallel, compares traces with the model and
-prints ``N passed, N failed``. The list of tests is kept in the runner.
+prints ``N passed, N failed``. The list of tests is kept in the runner. Both builds compile at
+once, and the runs of a build start as soon as it ends, longest first by the run times that the
+last call left in ``times.txt`` in the build folder.
 
 Tests
 ~~~~~
@@ -217,10 +220,12 @@ vadc_timeout_hiccup                large         A silent voltage ADC faults the
 vadc_timeout_latch                 large         With ``LATCH_MODE`` the timeout latches at once with one record
                                                  and no restart, a clear with the ADC still silent latches again,
                                                  and a clear with it answering brings the rail back to run.
-hiccup_restart_recovers            large         One OV sample, crowbar, release and a hiccup of 4,096 cycles. The
-                                                 restart into the still charged output must reach run without a
-                                                 second fault and stay in its window, with the OV as the only
-                                                 record.
+hiccup_restart_recovers            large, small  One OV sample at 20 A, crowbar, release and a hiccup of 4,096
+                                                 cycles, with ``VIN_GAIN`` set for the plant's 12 V. The restart
+                                                 into the still charged output must reach run without a second
+                                                 fault and stay within 1500 to 1700 codes for 40,000 cycles, with
+                                                 the OV as the only record.
+hiccup_restart_recovers_120a       large, small  The same at 120 A, with the same checks.
 iadc_timeout_hiccup, _latch        large         A silent current ADC isolates its phase with cause 3, a clear is
                                                  ignored while the ADC is silent and accepted after. All phases
                                                  silent give no phase left, then a latch by retry limit (hiccup)
@@ -287,15 +292,24 @@ _latch                                           ends at the ADC timeout of the 
                                                  by itself in hiccup, and only after a fault clear with
                                                  ``LATCH_MODE``.
 shed_then_full_load_400k, _2m      large, small  With every phase of the build on the rail, 25% of the rating
-                                                 sheds to ``PHASE_MIN`` (3 of 12, 1 of 4). A step to the full
+                                                 sheds to ``PHASE_MIN`` (3 of 12, 1 of 4). For the step ``DMAX``
+                                                 is raised to 50% (32768) and boost is on with ``SHIFT`` 6 and
+                                                 ``THR`` 100 codes at 400 kHz or 40 at 2 MHz. A step to the full
                                                  rating (40 A per phase) with ``FAST_LEVEL`` at 16 codes keeps the
                                                  output inside 1300 to 1800 codes, settles within 1%, and ends
-                                                 with every phase active.
+                                                 with every phase active and no fault record. The lowest and
+                                                 highest output after the step, up to any rail fault, are
+                                                 printed. The 400 kHz test on the large build is a known failure
+                                                 with its reason in ``dv/run_top.py``.
 fast_add_and_hold                  large, small  A single sample 60 codes below the target adds nothing with
                                                  ``FAST_LEVEL`` 0. With ``FAST_LEVEL`` 40 it adds every healthy
                                                  unused phase up to ``PHASE_MAX`` in one cycle, 5 to 12 cycles
                                                  after its strobe. At light load the first shed comes after
-                                                 ``FAST_HOLD`` (20) boundaries and within 5 more.
+                                                 ``FAST_HOLD`` (20) boundaries and within 5 more. The test takes
+                                                 the voltage ADC over with ``take_vadc``, which waits until no
+                                                 conversion is in flight, because the ADC model drops a
+                                                 conversion that falls due after the hand-over and its request
+                                                 would then time out.
 sized_add                          large, small  After shedding, a step to 200 A (100 A in the small build) adds
                                                  the phases the current calls for (5 of 12, 3 of 4) in one update
                                                  once the debounce is met, and the output settles within 1%.
@@ -322,6 +336,54 @@ A test can be marked as a known issue in the ``TESTS`` table with a one-line rea
 (``known="..."``). It still runs and is reported as ``KNOWN-FAIL`` with its reason, and it does
 not fail the run. When a marked test passes it is reported as ``PASS``, and the summary line
 names it as a known issue that may be lifted.
+
+Soft-start preset tests
+-----------------------
+
+These tests in ``dv/tests/nvr_tests_preset.svh`` start rail 0 with the preset of the interface
+specification (Soft-start preset), all phases of the build on the rail. ``VIN_GAIN`` is
+``round(134217.728 / Vin)``, so the plant's 12 V gives 11185. The testbench records the first
+voltage sample and the first duty after ``EN`` and computes ``d0`` from that sample, the active
+``FEEDFORWARD`` and ``DUTY_LIMIT``. With droop and boost off the first error is zero, so the first
+duty must equal ``d0``. The model replays the trace of every test but
+``preset_gain_volts_bit_exact``, which compares the traces of two others.
+
+=================================  ============  ================================================================
+Test                               Builds        What it checks
+=================================  ============  ================================================================
+preset_start_30_0a, _30_20a,       large, small  The output is pre-charged to 30% or 90% of 0.8 V, with no load
+_90_0a, _90_20a                                  or 20 A from ``EN``, and ``VIN_GAIN`` is set for 12 V. The
+                                                 first duty is ``d0``. Through the soft start and 40,000 cycles
+                                                 of run the output stays above the first sample less 60 codes
+                                                 (30 mV) and below 1700 codes. No fault record follows, and the
+                                                 output then settles within 1%.
+preset_vin_10v8_0a, _10v8_20a,     large, small  As above from 90%, with ``VIN_GAIN`` set for 10.8 V or 13.2 V,
+_13v2_0a, _13v2_20a                              the 10% error either way that the specification allows.
+preset_dmin_no_gain                large, small  ``DMIN`` 1000 with ``VIN_GAIN`` 0 from 90% without load. The
+                                                 first duty is 1000, there is no fault record, and the output
+                                                 settles within 1%.
+preset_gain_volts, _gain_zero,     large, small  ``VIN_GAIN`` written as 12 (volts) and as 0. The value 12 lies
+preset_gain_volts_bit_exact                      outside the legal range and must act exactly as 0, so the rail 0
+                                                 trace lines of the two runs must be identical. Each run also
+                                                 checks its first duty, the fault log and the settling.
+preset_above_target                large, small  A pre-charge of 1700 codes without load. The first duty is
+                                                 ``d0``, the output stays inside 1300 to 1800 codes, and the rail
+                                                 reaches run with no fault record and settles within 1%.
+preset_start_zero                  large, small  A start from 0 V with the preset on. The first sample gives
+                                                 ``d0 = DMIN``, the output stays below 1700 codes, there is no
+                                                 fault record, and the output settles within 1%.
+preset_gain_6v_ov                  large, small  ``VIN_GAIN`` for 6 V doubles the preset. A 90% pre-charge
+                                                 without load must end in one OV record and a hiccup, with no
+                                                 phase isolated.
+preset_commit_at_first_sample      large, small  A ``FEEDFORWARD`` commit at the first boundary, with the first
+                                                 sample injected so that its hand-over ``h`` falls from before to
+                                                 after the boundary. The first duty uses the new ``VIN_GAIN``
+                                                 only when ``h`` is at least one cycle after the boundary, both
+                                                 sides are seen, and the next soft start takes the new value.
+=================================  ============  ================================================================
+
+``hiccup_restart_recovers`` and ``hiccup_restart_recovers_120a`` (see `Random, protection and
+mode-change tests`_) also run with the preset on.
 
 Design-review tests
 -------------------
@@ -399,7 +461,12 @@ The compensator is checked bit for bit. For every voltage strobe the model trims
 with the ``VTRIM`` active in the strobe cycle, hands it over 4 cycles later, and forms the error
 from its own slewed target and droop. The error is normalized with the driving count ``Nd`` that
 the model keeps for the rail, and the traced duty must match exactly. The first sample of every
-soft start loads the target and gives an error of zero. ``DMIN``, ``DMAX`` and the boost settings are
+soft start loads the target and gives an error of zero, and it starts the filter from the preset
+of the interface specification (Soft-start preset) with the ``VIN_GAIN`` active in its hand-over
+cycle. A value outside the legal range acts as 0 and gives ``d0 = DMIN``. A sample whose bank, droop or
+driving count the specification leaves open gives one candidate for each, and the model keeps
+every filter state whose duty matches the traced one (up to 64), because a duty held at a clamp
+often fits several of them. Later duties then decide. ``DMIN``, ``DMAX`` and the boost settings are
 latched with the sample, and output ``n`` uses the bank that was active when sample ``n - 1``
 started its update. The update start follows the sample hold rule exactly (busy for 16 cycles
 after a start in the rail's own slot and 15 after one in the other slot), so held and replaced
@@ -452,8 +519,9 @@ fault and a pulse cut by overcurrent (a raw code above ``OC_LIMIT`` while the hi
 ``MIN_OFF``, and each change between high and low must take exactly ``DEAD`` cycles. A pulse width
 must lie within the on-times in force during its period, widened by the share trim bound and one
 dither count. The low side must not turn on while a soft start ramps up and has not been
-released. The model takes the release from its own trimmed samples, and it does not judge the
-first low side after a release against the fall before it.
+released, unless ``VIN_GAIN`` is legal, which removes the hold-off. The model takes the release
+from its own trimmed samples, and it does not judge the first low side after a release against
+the fall before it.
 
 Register reads are checked against the register map. Shadowed registers must read the shadow
 copy, an unaligned or unmapped address must be refused and read zero, and a share trim must read
@@ -470,23 +538,28 @@ specification, with its reason.
 ===============================  ==============================================================
 Case                             What is accepted, and why
 ===============================  ==============================================================
-stage fault                      outputs low 1 to 5 cycles after the flag rises, because the
-                                 flag acts at most 4 cycles after it rises and the outputs are
-                                 low from the cycle after detection (interface specification,
-                                 Power stages and Phase isolation). In that time ``N`` may also
-                                 read one more than the model keeps, because another update of
-                                 the rail may come first.
-current ADC timeout              outputs low 1 to 6 cycles after the silence reaches
-                                 ``IADC_TIMEOUT``, with the start of a wake taken from the
-                                 enable edge. The window was set before the specification tied
-                                 the enable to the phase state and has not been narrowed since.
+stage fault                      PWM off 1 to 5 cycles after the flag rises and the enable low
+                                 one cycle later, because the flag acts at most 4 cycles after
+                                 it rises, the PWM is off from the cycle after detection and the
+                                 enable follows the isolated state of the cycle before
+                                 (interface specification, Power stages and Phase isolation).
+                                 In that time ``N`` may also read one more than the model keeps,
+                                 because another update of the rail may come first.
+current ADC timeout              PWM off 1 to 6 cycles after the silence reaches
+                                 ``IADC_TIMEOUT`` and the enable low one cycle later, with the
+                                 start of a wake taken from the cycle before the enable rise.
+                                 The window was set before the specification tied the enable to
+                                 the phase state and has not been narrowed since.
 period average timing            an average whose peak was strobed 4 to 21 cycles before a
                                  boundary or a read may or may not be in it, because the
                                  specification does not say when an average becomes the latest
 telemetry timing                 a boundary's ``TELEM_I`` update may land 3 to 8 cycles after
                                  it, because the specification counts 3 cycles from the boundary
                                  while the rail current it averages is ready only 4 cycles after it
-skipped periods                  the model does not place the starts of skipped periods, so a
+skipped periods                  the model places the ends of skipped periods only for a phase
+                                 whose last pulse is centred in its own slot and whose rail has
+                                 not changed ``N`` or ``P`` for three long periods, and takes each
+                                 of their averages from the samples around that end. Any other
                                  phase with no rise for 1.3 periods, or one held off by a crowbar
                                  or a rail fault, gets an average bounded by the unclipped codes
                                  it strobed since its last rise, and a decision the bounds leave
@@ -530,14 +603,17 @@ Known weaknesses
   ``FAULT_STATUS``, so after one the model accepts the code before it or the retry-limit code.
 * The soft-start rule for the low side is judged at each low-side edge, with the target of that
   cycle, and not at the period start that the specification names, so a low side that turns on
-  later in a soft-start period after the ramp has ended is not caught.
+  later in a soft-start period after the ramp has ended is not caught. For the same reason the
+  rule is not judged at all in a soft start where a legal ``VIN_GAIN`` was active in the cycle or
+  in the longest period before it, because that period may have begun without the hold-off.
 * The lone-clipped rule and ``Nd`` take the end of a wake from ``WAKE``, and a peer whose skipped
   period may have ended leaves the rule open. A dead-phase isolation in that case is accepted.
 * The add and shed monitor allows a missing pulse wherever the lowest duty since the last rise
   could put the width below ``SKIP``. The specification takes the skip decision at the period
   start, which the monitor can place only to within ``P/4``, so a pulse lost in a period that
   started with a wide duty goes unreported when the duty drops below ``SKIP`` later in that
-  period. The model does not place skipped periods either, so it cannot catch this case.
+  period. The model places the ends of skipped periods only to take their averages and does not
+  judge the skip decision, so it cannot catch this case either.
 
 Floating-point reference
 ------------------------
@@ -547,8 +623,22 @@ sequence. Its state is set with ``lfiltic`` from the clamped history of the fixe
 and the same saturation, history clamp, boost and duty clamps are applied in floating point. The
 new error enters as ``e * G(N) / 4096`` without rounding, so the check also covers the
 normalization. Each sequence runs at ``N = 12`` (where ``e' = e``) and at ``N = 4``, and every
-duty must lie within 2^-12 of full scale of the reference. The largest deviation on the recorded
-sequences is one duty LSB (2^-16) at both counts.
+duty must lie within 2^-12 of full scale of the reference.
+
+Each sequence and count also runs from a soft-start preset at 12 V (``VIN_GAIN`` 11185) taken
+from its first sample. There the first reference output starts from the ``lfilter`` state
+``zi = [Y0, (a2 + a3) Y0, a3 Y0]``, which gives the partial sum ``Y0`` and the preset history of
+the interface specification (Soft-start preset) in the state form of ``lfilter``. The first
+element equals the sum of the a-terms only when the a-coefficients sum to 1, so we run the preset
+start on three sets:
+
+* the sequence's own set;
+* a leaky set, with 10486 (1% of 2^20) taken off ``a1`` so that the a-coefficients sum to 0.99;
+* a set with ``a3`` moved into ``a2``.
+
+On this revision the script checked 56,000 duties in 40 runs (five sequences, two counts, four
+starts). The largest deviation in every run is at most one duty LSB (2^-16), and no duty lies
+outside the tolerance.
 
 Recorded sequences
 ------------------
@@ -789,8 +879,17 @@ expects. The stimulus covers two recorded sequences on rail 0 with droop from
 rail currents, boost on rail 1, bank swaps at boundaries with the old bank
 overwritten as soon as it is free, period commits, a fault with a sample that
 must produce no duty, a new soft start, and bursts of samples that are held or
-replaced. The bench runs twice, with rail 1 busy and with rail 1 idle, and the
-rail 0 duty logs of the two runs must be identical cycle for cycle.
+replaced. In the ``boost_at_dmin`` segment rail 0 soft-starts from 0 V on the
+six-phase set with droop on, and the output runs above a slow ramp for about 130
+samples, so boost holds the duty at ``DMIN`` while the history and the droop keep
+moving. Both rails then run the soft starts of ``PRESET_CASES``, six samples each,
+with the first sample in the rail's own slot or in the other one. They cover
+``VIN_GAIN`` for 12 V and 6 V, 0 with ``DMIN`` 1000, both ends of the legal range
+(6711 and 29826) and the values just outside it, 12 (volts), and ``DMIN`` above
+``DMAX``. A last soft start is abandoned before its first duty, and the next one
+must preset from its own first sample. The bench runs twice, with rail 1 busy and
+with rail 1 idle, and the rail 0 duty logs of the two runs must be identical cycle
+for cycle.
 
 The ``nvr_dpwm`` bench drives scripted segments and logs every output edge,
 period start and shed. ``dv/unit/dpwm/check_dpwm.py`` checks the log against
@@ -812,10 +911,14 @@ priority   isolation, crowbar (low, enable never raised) and rail fault (off)
 =========  =========================================================================
 
 Over the whole log the checker also takes the skip decision from the on-time in force at each
-period start, checks that the stage enable changes in the same cycle as the phase state it
-belongs to (the bench registers the scripted state one cycle after it drives the next state, as
-``nvr_phase`` does), and checks that no low side turns on after an enable rise before the first
-pulse, except in the crowbar.
+period start and checks that no low side turns on after an enable rise before the first pulse,
+except in the crowbar. At every change of a phase state input it checks the stage enable of that
+cycle and of the next one, which must be high exactly when the state of the cycle before was
+waking, active or shedding. Changes next to a cycle in which the rail is off or in the crowbar are
+left out. An isolated phase must have its PWM off in the cycle after its isolation input rises
+and its enable low from the cycle after that, and a shed phase must have its PWM off in the cycle
+after ``shed_done``. The bench drives each state input from a register, so the scripted state
+reaches the modulators one cycle after it is set, as it does from ``nvr_phase``.
 
 Two readings of the specification are accepted by the checker on purpose. A
 phase that misses its offset by exactly ``P / 2`` may lengthen or shorten its
@@ -855,8 +958,9 @@ no phase high and low at once      ``nvr_dpwm`` no_overlap,     1 rail, 2 phases
 dead time, minimum on and off      ``nvr_dpwm`` dead_rise,      1 rail, 2 phases,    ``nvr_dpwm_phase`` a_dead_rise,
 times                              dead_fall, min_on, min_off   abc pdr              a_dead_fall, a_min_on, a_min_off
 an isolated phase stays off        ``nvr_dpwm`` isolated_off,   2 rails, 3 phases    ``nvr_dpwm_phase``, ``nvr_dpwm`` and
-                                   ``nvr_prot``                 for nvr_prot,        ``nvr_top`` a_isolated_off,
-                                                                abc pdr              ``nvr_prot_phase`` (isolation ends
+                                   ``nvr_prot``                 for nvr_prot,        ``nvr_top`` a_isolated_off and
+                                                                abc pdr              a_isolated_enable,
+                                                                                     ``nvr_prot_phase`` (isolation ends
                                                                                      only on a legal clear)
 an enabled rail keeps a phase      ``nvr_phase`` prove          2 rails, 4 phases,   ``nvr_phase`` rail_keeps_phase,
                                                                 abc pdr              no_phase_exact
@@ -871,9 +975,11 @@ register commits are atomic        ``nvr_ctrl``,                1 and 2 rails,  
 
 The harnesses differ from the RTL assertions in two details. The nvr_dpwm harness exempts a
 pulse from the minimum on-time when an input forces it off (an overcurrent cut, isolation, a phase
-that is not active or shedding or whose next state is not, or a rail that does not drive), where
-the RTL assertion names the modulator's own drive condition. The next state counts because the
-stage enable follows it, and the harness leaves both state inputs free. The nvr_comp harness states the specification's worst bounds
+that is not active or shedding, or a rail that does not drive), where the RTL assertion names the
+modulator's own drive condition. Its isolation check is split like the port rule: the PWM must be
+off in the cycle after the isolation input or the isolated state (``a_isolated_off``), and the
+enable must be low in the cycle after the state reads isolated (``a_isolated_enable``). The
+nvr_comp harness states the specification's worst bounds
 itself (duty 15 cycles and last issue 16 cycles after a start) rather than taking them from
 ``nvr_comp_pkg``, so a change of the pipeline depth must be made in both.
 
@@ -940,9 +1046,12 @@ test) is a kill. A build error, a crash, a run without a result line, a wall-clo
 hour per step) or a line that can no longer be found is a failure of ``make mutants``.
 
 The gated builds start first and split ``MUTANT_JOBS`` between them, within one C++ compile job
-per 4.5 GiB of memory. As each build ends, its test runs start, one core each, and the unit and
-equivalence rows take whatever cores are free. The testbenches compile at ``-O0``, because the
-build takes longer than the runs.
+per 5 GiB of memory. As each build ends, its test runs start, one core each, and the unit and
+equivalence rows take whatever cores are free. ``make mutants`` passes ``TEST_CXX_OPT`` to the
+testbench builds, which compile the long test programs at ``-O0`` as ``dv/run_top.py`` does (see
+`CI`_). Before a copy is built, every test program that none of its rows runs is removed from
+it, because the test programs are nearly all of the testbench C++. This holds for the gated copy
+and for a top-level row on a copy of its own, and a row whose program is missing fails.
 
 Two rows are waived, M09 and M10, with their reasons in the table. M06 (reset value of
 ``pulsed_r``) and M25 (``NUM_RAILS > 1`` to ``>= 1``) have equivalence proofs instead of tests.
@@ -962,7 +1071,10 @@ Coverage
 the ``TESTS`` table, and the ``nvr_comp`` and ``nvr_dpwm`` unit benches. ``dv/run_top.py`` and
 ``dv/unit/run_units.sh`` take ``--coverage``, which builds with Verilator line and user coverage
 (``--coverage-line --coverage-user``) into separate object folders (``<build>_coverage`` and
-``obj_coverage``) and leaves one ``.coverage.dat`` per run under the build folder.
+``obj_coverage``) and leaves one ``.coverage.dat`` per run under the build folder. The top-level
+builds switch coverage off (``coverage_off`` in a Verilator control file) for every testbench and
+test file except ``dv/tb/nvr_tb_cover.sv``, so only the RTL and the cover points get counters. The
+counters of the test programs would add about half to their C++, and only the RTL is judged.
 ``scripts/coverage.py <folder>`` then judges the folder. The mark is 90% of the lines and 90% of
 the branches of everything under ``rtl/``, and every cover point of the test plan must be hit.
 
@@ -1057,9 +1169,11 @@ level.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``scripts/coverage.py`` on the folder of the last coverage test run.
-That run held every test of the ``TESTS`` table in both builds (117 runs, known failures
-included) and the three runs of the unit benches, 120 coverage files in all.
+The figures below come from ``scripts/coverage.py`` on the folder of the CI coverage run of an
+earlier revision, before the soft-start preset, the registered stage enable and the present
+coverage build (testbench lines uncounted, model at ``-O2``). That run held every test of its
+``TESTS`` table in both builds (117 runs, known failures included) and the three runs of the unit
+benches, 120 coverage files in all. No coverage run of this revision is reported here.
 
 =========  ======================  ====================
 Unit       Lines                   Branches
@@ -1084,11 +1198,12 @@ the full list to ``uncovered.txt`` in the coverage folder.
 
 Every cover point was hit in the same run.
 
-A coverage build runs more slowly than a plain one. On the ``nvr_dpwm`` bench (``-O2``) a run
-took 14 to 20 s of CPU time against 9 to 11 s plain, about 1.6 times as long. On
-``soft_start_regulates`` in the large build, both built with ``-O0``, it took 18.5 to 18.7 s
-against 14.0 to 17.1 s, 1.1 to 1.3 times as long. The ratio at the ``-O1`` of ``make test`` was
-not measured.
+A coverage build runs more slowly than a plain one. The figures here come from runs of an
+earlier revision, in which the coverage build also counted the testbench's own lines and compiled
+the whole top-level model at ``-O0``. On the ``nvr_dpwm`` bench (``-O2``) a run took 14 to 20 s of
+CPU time against 9 to 11 s plain, about 1.6 times as long. On ``soft_start_regulates`` in the
+large build, both built with ``-O0``, it took 18.5 to 18.7 s against 14.0 to 17.1 s, 1.1 to 1.3
+times as long. The ratio with the present builds has not been measured.
 
 Coverage tests
 ~~~~~~~~~~~~~~
@@ -1126,15 +1241,24 @@ CI
 --
 
 ``bash .ci/run`` checks for every tool it calls, installs NumPy and SciPy with pip, runs
-``make ci`` and ends with the sum of every ``N passed, N failed`` line of the run. ``make ci`` runs
-``lint`` and ``elab`` first, then ``coverage`` alone with every core (it holds the only run of
-the self-checking tests, and its two testbench builds take most of the memory), and then
-``formal`` and ``mutants`` side by side, the mutants with ``JOBS`` and the proofs with one job, or
-two on eight cores or more. ``make coverage`` runs ``make test`` with
-``COVERAGE=1`` into its own build folder and then judges the merged figures with
-``scripts/coverage.py``. Note that a failing test that is not marked known stops ``make coverage``
-before the judgement, so that run gives no coverage figures until ``scripts/coverage.py`` is run
-on its folder by hand.
+``make ci`` and ends with the sum of every ``N passed, N failed`` line of the run. A failed
+``lint`` or ``elab`` target, or a ``coverage FAILED`` line, adds one failure to that sum.
+``make ci`` runs ``lint`` and ``elab`` first, then ``coverage`` and ``formal`` side by side, and
+then ``mutants`` last, because the mutant testbench builds would share the memory with the
+coverage builds. The coverage run holds the only run of the self-checking tests and takes
+``JOBS``, the proofs take one job, or two on eight cores or more, and the mutants take ``JOBS``.
+Every target runs even when an earlier one fails.
+
+``make coverage`` runs ``make test`` with ``COVERAGE=1`` into its own build folder and then judges
+the merged figures with ``scripts/coverage.py``. When a test that is not marked known fails, the
+figures are still printed and ``make coverage`` then fails.
+
+``TEST_CXX_OPT`` (``-O2`` by default) sets the C++ optimization of the testbench model. Each
+test program is one coroutine of up to 160,000 lines of C++, and above ``-O0`` the compiler takes
+most of half an hour over one of them. ``dv/run_top.py`` therefore compiles every C++ file that
+holds an initial-block coroutine of more than 2,000 lines at ``-O0``, and the rest of the model at
+``TEST_CXX_OPT``. Verilator's grouping of C++ files is switched off for this, because a group
+would compile a program at the flags of the group.
 
 Every top-level and unit run starts from random register contents. The testbenches are built
 with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2``
@@ -1179,18 +1303,19 @@ layout of the small build by unit     ``make pnr``        release
 netlist reset from X, one test        ``make gls``        release
 ====================================  ==================  ========
 
-CI runs the self-checking tests only in the coverage build at ``-O0``. ``make test`` builds them
-at ``-O1`` and is meant for a local run. Tests marked known still run and are listed with their
-reasons in the README under Known issues.
+CI runs the self-checking tests only in the coverage build. ``make test`` builds the same tests
+without coverage and is meant for a local run. Both compile the model at ``TEST_CXX_OPT`` and the
+test programs at ``-O0``. Tests marked known still run and are listed with their reasons in the
+README under Known issues.
 
 Some requirements are checked only in part:
 
 * The dither order and the 1/9600 average resolution are checked by the ``nvr_dpwm`` unit bench
   only. At the top level the model accepts each width within one dither count, and the cover
   points show only that every dither step is reached.
-* Load-line droop has one top-level test, ``droop_and_boost``, and it is a known failure. The
-  ``nvr_comp`` unit bench checks droop duties bit for bit. Boost passes at the top level only in
-  the open-loop replay of ``load_release_full_scale``.
+* Load-line droop is checked at the top level by ``droop_and_boost`` alone, with one load line
+  (4096) on the large build. The ``nvr_comp`` unit bench checks droop and boost duties bit for
+  bit, also while boost holds the duty at ``DMIN`` (``boost_at_dmin``).
 * The phase-loss tests check the two-period and four-period bounds and print no time.
 * The layout covers the small build unit by unit, so a path between units is timed only against
   the unit constraints, which give each side of a boundary 70% of the cycle. The large build is
