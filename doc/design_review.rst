@@ -204,8 +204,8 @@ target, and medium where it corrupts a measurement or a record.
        held sample now traces up to 34 cycles after its strobe.
      - low
      - The bounds of the interface specification (Duty trace, Sample hold) are restated (busy 14
-       and 15 cycles, held sample at most 34 cycles from strobe to duty) and the assertions
-       follow it.
+       and 15 cycles at the time, 16 and 15 since the error gain was registered, held sample at
+       most 34 cycles from strobe to duty) and the assertions follow it.
      - ``nvr_comp`` unit testbench (exact duty cycle of every sample, held and replaced); proofs ``nvr_comp`` and ``nvr_comp_small``; latency monitor
    * - C7
      - With a zero offset of 0 a peer clipped at code 0 passed the "at or above its zero offset"

@@ -193,7 +193,7 @@ task automatic test_refused_accesses();
   // Unmapped addresses
   read_refused(12'h030);
   read_refused(12'h0FC);
-  read_refused(rail_reg(0, 8'h6C));
+  read_refused(rail_reg(0, 8'h70));
   read_refused(rail_reg(0, 8'hFC));
   read_refused(coef_reg(0, 0, 7));
   read_refused(coef_reg(0, 1, 15));
