@@ -5,7 +5,7 @@ regulates up to two output rails (an accelerator's core and memory rails, say) w
 interleaved phases between them, all on one 600 MHz clock. Each rail has its own timebase,
 compensator state, sequencer and fault handling. The only hardware the rails share is a pipelined
 multiply-accumulate unit in which each rail owns a fixed slot, so neither rail can delay or
-disturb the other.
+disturb the other. This is release 1.0.
 
 ```
                  APB4                                   i_stage_fault
@@ -132,7 +132,7 @@ test fix after it was checked by its own run, as noted. Targets are those of the
 | Large build, cells and flops per unit | none set | see the table below, 173,421 cells and 16,874 flops with every module kept | `make area` |
 | Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 148,797 cells; setup at the slow corner before placement -27.5 ps (the error gain of nvr_comp, `u_gain` partial sum into `o_error`), fast corner +657.2 ps; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 64,991 cells and 7,026 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
-| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes: nvr_phase +77.4 ps and nvr_comp +70.6 ps at WC setup on this revision, the worst of all units, see the table below. The nvr_ctrl row is from the revision before the preset | `make pnr` |
+| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +70.6 ps (nvr_comp), see the table below | `make pnr` |
 | Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` passes on the netlist (within 1% 11,476 cycles after the soft start, worst sense-to-duty latency 19 cycles) | `make gls` |
 
 Cells and flops per unit of the large build (`make area`). Keeping every module boundary costs
@@ -152,10 +152,10 @@ description discusses which per-phase logic could be shared.
 | total | 173,421 | 16,874 |
 
 Layout of the small build unit by unit (`make pnr`), slack in picoseconds. Every laid-out unit
-has every net routed and no router DRC violation. nvr_comp, nvr_dpwm and nvr_phase were laid out
-from this revision's RTL. nvr_sense, nvr_share and nvr_prot were laid out from the previous
+has every net routed and no router DRC violation. nvr_comp, nvr_ctrl, nvr_dpwm and nvr_phase were laid
+out from this revision's RTL. nvr_sense, nvr_share and nvr_prot were laid out from the previous
 revision, and their files have not changed since except the package, which gained the
-`FEEDFORWARD` field that they do not read. nvr_ctrl was laid out from the revision before the preset, which changed its rail register block and the soft-start low-side gate; the layout of this revision's nvr_ctrl had not finished when this README was written.
+`FEEDFORWARD` field that they do not read.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -165,7 +165,7 @@ revision, and their files have not changed since except the package, which gaine
 | nvr_phase | 5,888 | 722.8 | 77.4 | 33.9 | 648.0 | 16.6 | pass |
 | nvr_prot | 5,555 | 695.4 | 488.7 | 38.0 | 819.2 | 17.7 | pass |
 | nvr_sense | 11,142 | 1,403.7 | 247.1 | 55.4 | 718.7 | 18.0 | pass |
-| nvr_ctrl (before the preset) | 14,234 | 1,769.8 | 72.2 | 72.4 | 370.0 | 16.9 | pass |
+| nvr_ctrl | 14,437 | 1,798.4 | 85.2 | 79.3 | 369.3 | 17.6 | pass |
 
 ## Known issues
 
@@ -193,9 +193,6 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
   when run begins (design review S21), and a pre-charge at no load is pulled down at run entry
   (0.69 V lowest in `preset_gain_zero`, design review S46). With `VIN_GAIN` set neither shows in the preset tests
   (`preset_start_*`, `preset_vin_*`).
-- `make pnr`: the layout of nvr_ctrl from this revision's RTL had not finished when this README
-  was written. Its row in the layout table is from the revision before the preset, which met
-  timing with +72.2 ps at WC.
 - `make synth` of the large build misses setup at the slow corner by 27.5 ps before placement,
   on the error gain of nvr_comp (the partial sum of `u_gain` into `o_error`). The revision before
   the preset and the registered stage enables met setup with +88.5 ps, and the one before that
