@@ -396,6 +396,19 @@ module nvr_dpwm_phase
     end
   end
 
+  // Stage enable rule in priority order, with the cut and the shed condition of the caller
+  function automatic logic enable_for(input logic cut, input logic shed_on);
+    if (cut) begin
+      return 1'b0;
+    end else if (i_prot_state == PROT_CROWBAR) begin
+      return enable_r;
+    end else if (i_rail_state != RAIL_OFF) begin
+      return (i_phase_state == PHASE_WAKE) || (i_phase_state == PHASE_ACTIVE) ||
+          ((i_phase_state == PHASE_SHED) && shed_on);
+    end
+    return 1'b0;
+  endfunction
+
   // Stage enable and outputs in priority order
   always_comb begin
     shed_finished_nxt = (i_phase_state == PHASE_SHED) && (shed_finished_r || shed_end);
@@ -403,28 +416,10 @@ module nvr_dpwm_phase
     // The enable register takes the registered phase state only, so the update path of nvr_phase
     // ends at its own state register. An isolated phase therefore keeps its enable one cycle past
     // its PWM, which lets its replacement's enable rise in the same cycle as it falls.
-    if (i_phase_state == PHASE_ISOLATED) begin
-      enable_nxt = 1'b0;
-    end else if (i_prot_state == PROT_CROWBAR) begin
-      enable_nxt = enable_r;
-    end else if (i_rail_state != RAIL_OFF) begin
-      enable_nxt = (i_phase_state == PHASE_WAKE) || (i_phase_state == PHASE_ACTIVE) ||
-          (i_phase_state == PHASE_SHED);
-    end else begin
-      enable_nxt = 1'b0;
-    end
+    enable_nxt = enable_for(i_phase_state == PHASE_ISOLATED, 1'b1);
 
     // The edge logic stops at once on isolation and at the end of a shed period
-    if (isolate) begin
-      drive_enable = 1'b0;
-    end else if (i_prot_state == PROT_CROWBAR) begin
-      drive_enable = enable_r;
-    end else if (i_rail_state != RAIL_OFF) begin
-      drive_enable = (i_phase_state == PHASE_WAKE) || (i_phase_state == PHASE_ACTIVE) ||
-          ((i_phase_state == PHASE_SHED) && !shed_finished_nxt);
-    end else begin
-      drive_enable = 1'b0;
-    end
+    drive_enable = enable_for(isolate, !shed_finished_nxt);
 
     high_nxt = 1'b0;
     if (drive_enable && drive) begin
