@@ -15,7 +15,9 @@ module nvr_comp_gain
 
   localparam int SLICE_W = 4;
   localparam int SLICES = GAIN_W / SLICE_W;
+  localparam int PAIRS = SLICES / 2;
   localparam int PART_W = ERR_W + SLICE_W + 1;
+  localparam int PAIR_W = PART_W + SLICE_W;
   localparam int PRODUCT_W = ERR_W + GAIN_W + 1;
   localparam int SCALED_W = PRODUCT_W - GAIN_FRAC;
   localparam logic signed [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(1) <<< (GAIN_FRAC - 1);
@@ -45,19 +47,31 @@ module nvr_comp_gain
     end
   end
 
-  // Partial products, one per four gain bits
-  logic                                 part_valid_r;
-  logic signed [SLICES-1:0][PART_W-1:0] part_r;
+  // Partial products, one per four gain bits, summed in pairs
+  //
+  // We add the pairs in this stage, so the output stage sums only two terms and the rounding
+  // constant ahead of its saturation. All four partial products there missed setup at the slow
+  // corner.
+  logic signed [SLICES-1:0][PART_W-1:0] part;
+  logic                                 pair_valid_r;
+  logic signed [ PAIRS-1:0][PAIR_W-1:0] pair_r;
+
+  always_comb begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      part[slice] = error_in_r * $signed({1'b0, gain_in_r[slice*SLICE_W+:SLICE_W]});
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      part_valid_r <= 1'b0;
-      part_r       <= '0;
+      pair_valid_r <= 1'b0;
+      pair_r       <= '0;
     end else begin
-      part_valid_r <= operand_valid_r;
+      pair_valid_r <= operand_valid_r;
       if (operand_valid_r) begin
-        for (int slice = 0; slice < SLICES; slice++) begin
-          part_r[slice] <= error_in_r * $signed({1'b0, gain_in_r[slice*SLICE_W+:SLICE_W]});
+        for (int pair = 0; pair < PAIRS; pair++) begin
+          pair_r[pair] <= PAIR_W'($signed(part[2*pair])) +
+              (PAIR_W'($signed(part[2*pair+1])) <<< SLICE_W);
         end
       end
     end
@@ -72,8 +86,8 @@ module nvr_comp_gain
 
   always_comb begin
     rounded = ROUND_HALF;
-    for (int slice = 0; slice < SLICES; slice++) begin
-      rounded = rounded + (PRODUCT_W'($signed(part_r[slice])) <<< (slice * SLICE_W));
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      rounded = rounded + (PRODUCT_W'($signed(pair_r[pair])) <<< (2 * pair * SLICE_W));
     end
   end
 
@@ -85,8 +99,8 @@ module nvr_comp_gain
       valid_r <= 1'b0;
       error_r <= '0;
     end else begin
-      valid_r <= part_valid_r;
-      if (part_valid_r) begin
+      valid_r <= pair_valid_r;
+      if (pair_valid_r) begin
         if (scaled_fits) begin
           error_r <= scaled[ERR_W-1:0];
         end else begin
