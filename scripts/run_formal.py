@@ -52,7 +52,9 @@ def run_unit(job_path, task, out, timeout):
     label = job_path.stem + (f"_{task}" if task else "")
     if not job_path.exists():
         return label, "MISSING", 0.0, ""
-    command = ["sby", "-f", "--prefix", str(out / job_path.stem), str(job_path)] + ([task] if task else [])
+    # Every task gets its own folder with -d. With --prefix the tasks of one file share a status
+    # database, and running them at once ends in disk I/O errors.
+    command = ["sby", "-f", "-d", str(out / label), str(job_path)] + ([task] if task else [])
     start = time.monotonic()
     try:
         result = subprocess.run(command, cwd=job_path.parent, capture_output=True, text=True, timeout=timeout)
