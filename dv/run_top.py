@@ -181,6 +181,11 @@ def memory_jobs():
     return max(1, pages // (5 << 30))
 
 
+def build_jobs(jobs, builds):
+    """C++ jobs of each testbench build when that many builds compile side by side."""
+    return max(1, min(jobs, memory_jobs()) // max(1, builds))
+
+
 # Each test program is one coroutine of up to 160,000 lines of C++. The compiler takes most of half
 # an hour over one of them above -O0, so the files that hold them are compiled at -O0 and the rest of
 # the model at the optimization asked for. Grouping of the C++ files is off (Verilator groups them by
@@ -391,7 +396,7 @@ def main():
     # the other build's runs, longest first by the times of the last run in this folder.
     build_dir = args.build_dir.resolve()
     needed = [name for name in builds if any(name in t.builds for t in selected)]
-    share = max(1, min(args.jobs, memory_jobs()) // max(1, len(needed)))
+    share = build_jobs(args.jobs, len(needed))
     last = read_times(build_dir)
     built = []
     runs = {}

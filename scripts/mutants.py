@@ -785,8 +785,7 @@ def run(args):
     builds = sorted({sizes[row["id"]] for row in top_rows}, key=lambda size: size != "large")
 
     # Memory caps the C++ jobs the same way as for the tests
-    memory_jobs = load_run_top(out / "source").memory_jobs()
-    share = max(1, min(args.jobs, memory_jobs) // max(1, len(builds)))
+    share = load_run_top(out / "source").build_jobs(args.jobs, len(builds))
     results = {}
     reference = {}
     binaries = {}
