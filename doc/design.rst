@@ -603,9 +603,10 @@ Error normalization
 phases) from a register. In the hand-over cycle the gain ``G(Nd)`` is read from the constant table
 and latched with the sample, like the limits, so a held sample keeps the count of its own
 hand-over. At the update start ``nvr_comp_gain`` only registers the 16-bit error and its 16-bit
-gain (Q4.12, 49152 at ``Nd = 1``). The next cycle forms four 16 by 4 bit partial products, and the
-cycle after adds them with the rounding constant, shifts, saturates to 16 bits and registers
-``e'``, which is ready three cycles after the start. The register holds ``e'`` for the
+gain (Q4.12, 49152 at ``Nd = 1``). The next cycle forms four 16 by 4 bit partial products and
+adds them in pairs. The cycle after adds the two pairs and the rounding constant, shifts,
+saturates to 16 bits and registers ``e'``, ready three cycles after the start. Summing all four
+products in that last cycle was too slow at the slow corner. The register holds ``e'`` for the
 ``b0`` and ``b1`` issues of the update and shifts it into the error history when ``a1 y[n]``
 issues. The raw error stays in the sample for boost and the error report.
 

@@ -49,10 +49,13 @@ We spread the stage on-resistance as well as the DCR. With a 1 mOhm stage and a 
 pass with sharing switched off.
 
 The voltage ADC answers every ``o_vadc_start`` after its latency, or a test can take it over and
-answer with recorded or out-of-range codes. Each current ADC runs free with its own interval (up
-to 16 cycles, phases may differ), conversion latency and zero offset. A test can force a code,
-silence an ADC, raise a stage fault flag, kill a stage (it stops switching) or short its high side.
-The output capacitor can be pre-charged to any voltage before a rail is enabled.
+answer with recorded or out-of-range codes. The hand-over (``take_vadc``, also called by
+``answer_codes``) waits until no conversion is in flight, because the ADC model drops a conversion
+that falls due after the hand-over and its request would then time out. Each current ADC runs
+free with its own interval (up to 16 cycles, phases may differ), conversion latency and zero
+offset. A test can force a code, silence an ADC, raise a stage fault flag, kill a stage (it stops
+switching) or short its high side. The output capacitor can be pre-charged to any voltage before a
+rail is enabled.
 
 The coefficients come from ``dv/tests/cases``. A test's rail set-up picks the file for the
 rail's sample count ``S`` (its assigned phases in the map the testbench wrote) and the switching
@@ -168,7 +171,8 @@ reset_alone, reset_mid_traffic          reset alone, mid-pulse, mid-APB, mid-com
                                         access in the first cycle after each reset
 replay_<case>                           each recorded sequence of ``dv/tests/cases`` replayed open loop
 sharing_400k, _1m, _2m                  phases within 3% of rating of the rail mean after 200 periods,
-                                        ADC intervals 10 and 16
+                                        ADC intervals 10 and 16, the rail in run with normal protection
+                                        before and after the average
 shedding_ramp                           phase count follows the hysteresis down and up, no pulse lost
 shed_during_slew                        three sheds while the target slews up, window and final count
 phase_loss_stage_fault                  stage fault at four points of the period
@@ -305,11 +309,7 @@ fast_add_and_hold                  large, small  A single sample 60 codes below 
                                                  ``FAST_LEVEL`` 0. With ``FAST_LEVEL`` 40 it adds every healthy
                                                  unused phase up to ``PHASE_MAX`` in one cycle, 5 to 12 cycles
                                                  after its strobe. At light load the first shed comes after
-                                                 ``FAST_HOLD`` (20) boundaries and within 5 more. The test takes
-                                                 the voltage ADC over with ``take_vadc``, which waits until no
-                                                 conversion is in flight, because the ADC model drops a
-                                                 conversion that falls due after the hand-over and its request
-                                                 would then time out.
+                                                 ``FAST_HOLD`` (20) boundaries and within 5 more.
 sized_add                          large, small  After shedding, a step to 200 A (100 A in the small build) adds
                                                  the phases the current calls for (5 of 12, 3 of 4) in one update
                                                  once the debounce is met, and the output settles within 1%.

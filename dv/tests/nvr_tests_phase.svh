@@ -39,7 +39,10 @@ task automatic sharing(input int period, input int levels);
     commit(0);
     cycles(200 * period);
 
+    // A faulted rail shares perfectly at zero current, so it must be in run around the average
+    expect_state(0, RAIL_RUN, PROT_NORMAL, $sformatf("load %0.0f A, before the current average", load));
     measure_currents(10 * period, mean);
+    expect_state(0, RAIL_RUN, PROT_NORMAL, $sformatf("load %0.0f A, after the current average", load));
     rail_mean = 0.0;
     for (int p = 0; p < NUM_PHASES; p++) rail_mean += mean[p];
     rail_mean /= real'(NUM_PHASES);

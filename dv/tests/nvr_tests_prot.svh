@@ -1,8 +1,9 @@
 // Protection tests
 
-// Answer the next requests of a rail with fixed codes instead of the plant
+// Answer a rail's next requests with fixed codes instead of the plant, from the first request
+// after the ADC has gone idle
 task automatic answer_codes(input int rail, input int code, input int count);
-  vadc_external[rail] <= 1'b1;
+  take_vadc(rail);
   repeat (count) begin
     @(posedge clk);
     while (!vadc_start[rail]) @(posedge clk);

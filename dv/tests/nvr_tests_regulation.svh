@@ -522,7 +522,6 @@ task automatic test_fast_add_and_hold();
   end
 
   // With FAST_LEVEL 0 the low sample adds nothing
-  take_vadc(0);
   answer_codes(0, 1600 - LEVEL - 20, 1);
   cycles(2 * PERIOD);
   read_active_count(0, count);

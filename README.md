@@ -130,13 +130,13 @@ test fix after it was checked by its own run, as noted. Targets are those of the
 | Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06 and M25 proved equivalent, M09 and M10 waived; 217 s on 8 cores | `make mutants` |
 | `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 23 minutes on 8 cores, with two unit layouts, a synthesis and a testbench build beside it, and 102 minutes of CPU time (97 user, 5 system), so about 51 minutes on 2 cores by estimate. Not measured on 2 cores | `bash .ci/run` |
 | Large build, cells and flops per unit | none set | see the table below, 173,421 cells and 16,874 flops with every module kept | `make area` |
-| Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 148,797 cells; setup at the slow corner before placement -27.5 ps (the error gain of nvr_comp, `u_gain` partial sum into `o_error`), fast corner +657.2 ps; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet | `make synth` |
+| Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 150,193 cells; setup before placement +52.7 ps at the slow corner (APB address into `o_slew_done` of rail 1 in nvr_ctrl) and +617.3 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 64,991 cells and 7,026 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
 | Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +70.6 ps (nvr_comp), see the table below | `make pnr` |
 | Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` passes on the netlist (within 1% 11,476 cycles after the soft start, worst sense-to-duty latency 19 cycles) | `make gls` |
 
 Cells and flops per unit of the large build (`make area`). Keeping every module boundary costs
-about 25,000 cells against the flat synthesis of `make synth` (148,797 cells). The design
+about 23,000 cells against the flat synthesis of `make synth` (150,193 cells). The design
 description discusses which per-phase logic could be shared.
 
 | Unit | Cells | Flops |
@@ -193,12 +193,6 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
   when run begins (design review S21), and a pre-charge at no load is pulled down at run entry
   (0.69 V lowest in `preset_gain_zero`, design review S46). With `VIN_GAIN` set neither shows in the preset tests
   (`preset_start_*`, `preset_vin_*`).
-- `make synth` of the large build misses setup at the slow corner by 27.5 ps before placement,
-  on the error gain of nvr_comp (the partial sum of `u_gain` into `o_error`). The revision before
-  the preset and the registered stage enables met setup with +88.5 ps, and the one before that
-  missed by 78.7 ps in nvr_ctrl. This is the third attempt at this clock on the large build, so
-  the miss is listed. The unit layouts, which size the gates, decide the timing (see the layout
-  table).
 - The large build synthesizes to far more cells than the 30,000 to 45,000 estimate, and the small
   build to more than 40,000, so the layout runs unit by unit.
 - The model computes every expected value from the ports, but where the specification leaves a
@@ -206,9 +200,6 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
   aligns to the design's state and commit lines. The windows are listed in the verification
   document under Tolerances. Where it cannot place a phase's skipped periods it bounds the droop by
   a range, and a range of 16 codes or more is tried at its two ends only.
-- Tests that hand the voltage ADC to injected codes through `answer_codes()` can lose a
-  conversion in flight, as `fast_add_and_hold` did before it waited for an idle ADC. They pass
-  today, but a timing shift can make one time out.
 - No per-phase negative current limit is specified (design review S8).
 - The add and shed monitor exempts a skipped period on the lowest duty seen since the phase's
   last rise, so a pulse dropped in a period whose duty falls to 0 later is not reported. The
