@@ -599,3 +599,171 @@ target, and medium where it corrupts a measurement or a record.
        judged on every trimmed sample, replaced ones included. No cover points or mutant rows
        were added for the preset.
      - ``nvr_ctrl`` and ``nvr_comp`` proofs, ``make test-header``
+
+Droop-response and power-capping controller
+-------------------------------------------
+
+The DPC plan was reviewed before any design work by a reviewer who had only the requirements and
+the plan, and its findings D1 to D5 are part of the plan. The DPC interface specification was then
+reviewed before its RTL by two reviewers who had only the requirements and the specification,
+one on ordinary operation and requests that meet, one on limits, errors, mode changes and
+budgets. Their findings are P1 to P15, merged where both found the same fault. The fixes are part
+of the DPC interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 32 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - ``EMERG_RATIO`` at the floor (1024). A forced skip withholds the due edge and restarts the
+       accumulator, so 64 more cycles pass without an edge. A supply ringing across the
+       emergency level every 43 cycles re-enters the emergency each time and stops the domain's
+       clock for as long as it rings.
+     - high
+     - A forced skip is armed only on entry to the emergency level and re-armed only after an
+       enabled edge. The floor is stated as the hardware gives it: at most 64 cycles between
+       enabled edges, or 128 across one forced skip.
+     - ``ringing_at_floor``, the clock unit testbench (gap bounds every cycle)
+   * - D2
+     - A domain at 65536 with ``EMERG_RATIO`` 16384. The skip withholds one edge, but the
+       emergency ratio reaches the accumulator only through the hold, the six-way minimum, the
+       floor and the rise logic, so the next edges carry at the old ratio and one edge is
+       withheld where four are expected.
+     - high
+     - A per-domain register ``R_e`` holds the ratio an emergency would take. The entry loads it
+       into the effective ratio in the skip cycle, and the override covers the cycle in which
+       the target is still stale. The exact enable sequence is in the specification.
+     - ``emergency_full_ratio``, ``droop_response``, the clock unit testbench (the
+       specification's example)
+   * - D3
+     - ``WINDOW`` committed from 8,192 to 32,768 with the limits scaled by 4. ``A1`` still
+       holds the old per-window energy, the margin reads +0.75 ``PL1`` and a 150% load runs
+       uncapped for about a time constant. The reverse change drives every domain to the floor.
+     - medium
+     - The first window of a new length loads ``A1`` and ``A2`` with its own energy. The window
+       that ends at the change was measured at the old length, so its averages, margins and cap
+       are not updated. The integrator keeps its value.
+     - ``window_change_up``, ``window_change_down``
+   * - D4
+     - ``WINDOW`` 16,384 with 32 weights near 2^12 gives about 2^29 per window, so a 32-bit
+       energy counter wraps every 6 windows and software cannot count the wraps.
+     - medium
+     - Energy totals and the window count are 64 bits, and a read of the low word captures the
+       high word for the next read.
+     - ``counter_wrap_pairs``
+   * - D5
+     - The domain isolation test on a shared power-delivery model: domain 1's droop reaches
+       domain 0's sensors, so domain 0's enables differ between the busy and the idle run.
+     - medium
+     - Domain 0's sensor codes and events come from one recorded stimulus in both runs, and each
+       sensor's noise from its own seeded stream.
+     - ``isolation_busy``, ``isolation_idle``, ``isolation_bit_exact``
+   * - P1
+     - An emergency while the ratio ramps up from below ``EMERG_RATIO`` (for example 12,288
+       against 16,384). The override stayed set while the target was above the ratio and only
+       allowed falls, so the ratio stayed at 12,288 for good.
+     - high
+     - The override lasts exactly the cycle after an entry, in which the target is still stale.
+       From the second cycle the target includes the emergency ceiling.
+     - the clock unit testbench, the model's own checks (``make test-dpc-model``)
+   * - P2
+     - ``KI`` 256, ``PI_SHIFT`` 0, a margin of +2^24 at a ratio of 65,535 pushes the integrator
+       to twice the clamp, and 16 windows over the limit pass before the cap acts. The hold test
+       looked at the output before the update only.
+     - high
+     - The integrator is clamped to the range of the cap ratio after every update, with the
+       lower clamp ``clamp(RATIO_MIN, 1024, 65536)``.
+     - the model's own checks, ``pl1_step``, ``cap_settle_release``
+   * - P3
+     - "In every other cycle" reset the integrator after every publish when read literally, and
+       a commit that clears ``CAP_EN`` gave two change times for the cap ratio.
+     - medium
+     - The integrator and the cap ratio are loaded with their off values in every cycle in which
+       capping is off, from the next edge, ahead of the skipped-window rule.
+     - the model's own checks, ``random_registers_seed1`` to ``3``
+   * - P4
+     - With the reset limits (``0xFFFFFFFF``) every margin saturates, so ``STATUS.SATURATED`` was
+       set in every window and its interrupt meant nothing.
+     - medium
+     - ``SATURATED`` reports energy saturation only, and margins saturate without a status bit.
+     - ``window_accuracy``
+   * - P5
+     - The measured energy was one instantaneous power sample at the window end, so a load
+       whose low phase meets each window end escapes the measured limit, and it did not scale
+       with the window length.
+     - medium
+     - The measured energy sums the latest power over every cycle of the window (40 bits per
+       rail) before the scale.
+     - ``telem_stale_fallback``, ``window_accuracy``
+   * - P6
+     - A second ``COMMIT`` written in the last cycle of a window while one is pending: one rule
+       said no effect, another said it waits a whole window.
+     - medium
+     - A ``COMMIT`` whose second access cycle finds a commit pending has no effect.
+     - ``commit_at_window_end``
+   * - P7
+     - A forced skip at a constant ratio drops up to 2 edges, so "within 2 of ``L * R / 65536``"
+       did not hold across skips.
+     - medium
+     - Less than 1 without a forced skip, and a skip costs at most 2 edges.
+     - ``edge_spacing``, the clock unit testbench
+   * - P8
+     - A ``WINDOW`` write of 0x10000 passed a 32-bit compare and stored a field of 0, so window
+       ends stopped and every later commit stayed pending.
+     - medium
+     - The refusal compares the [15:0] field after the byte strobes.
+     - ``refused_accesses``
+   * - P9
+     - A reset that arrives while a skip withholds edges: the gate had latched a 0, so the edge
+       at the first reset edge was withheld although the text said every edge was enabled.
+     - low
+     - The gates open from the edge after the first edge with reset low.
+     - ``reset_alone``, ``reset_mid_traffic``
+   * - P10
+     - ``I + p`` could need 49 bits with mixed-sign gains, and its width was not given.
+     - low
+     - ``I + p`` is formed at 49 bits.
+     - the model's own checks
+   * - P11
+     - ``RATIO_MIN`` above 65536 or below the floor gave different hold decisions for the raw
+       and the effective value.
+     - low
+     - The effective lower clamp ``clamp(RATIO_MIN, 1024, 65536)`` is used everywhere.
+     - the model's own checks
+   * - P12
+     - ``PEAK_HOLD`` 0 holds the peak ceiling from 1 cycle to a whole window, depending on where
+       the trigger falls.
+     - low
+     - Stated: the hold ends at the ``PEAK_HOLD + 1``-th window end, so 0 means the rest of
+       the trigger's window.
+     - ``peak_current``
+   * - P13
+     - The ramp claim used ``RAMP_STEP`` and ``RAMP_INTERVAL`` where 0 acts as 1.
+     - low
+     - The claim is stated with ``max(RAMP_STEP, 1)`` and ``max(RAMP_INTERVAL, 1)``.
+     - the clock unit testbench
+   * - P14
+     - "Within three cycles" does not hold for an entry that finds the skip disarmed or the
+       level already high.
+     - low
+     - The bound is stated for a code that raises the level while the skip is armed, as the
+       first forced-withheld edge.
+     - ``droop_response``
+   * - P15
+     - Open cycles: the edge at which a disable takes effect, a peak trigger at a window end, a
+       ``SENSOR_LOST`` clear while the sensor is silent, the throttle synchronizer's reset value,
+       a commit that writes the same ``WINDOW``, a ``_LO`` read in the publish cycle, an access
+       phase waiting at the end of reset, writes to ``LOWEST``, reads of ``COMMIT``, and
+       ``o_prdata`` in a write response.
+     - low
+     - Each is fixed in the specification (active ``EN`` in cycle ``k`` selects the rules at
+       edge ``k + 1``, the trigger reloads, the clear has no effect, deasserted, no change, the
+       value before the publish, the first cycle after reset, refused, 0, 0).
+     - ``commit_at_window_end``, ``peak_current``, ``sensor_lost_masked``,
+       ``throttle_during_ramp``, ``counter_wrap_pairs``, ``access_after_reset``,
+       ``refused_accesses``, ``register_access_types``
