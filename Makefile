@@ -20,8 +20,15 @@ PARAMS_large := -GNUM_RAILS=2 -GNUM_PHASES=12
 PARAMS_small := -GNUM_RAILS=1 -GNUM_PHASES=4
 BUILDS := large small
 
-.PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top coverage coverage-figures \
-	formal mutants mutants-draw synth area pnr gls clean
+# The droop-response and power-capping controller, a companion block with its own top
+DPC_FILELIST := rtl/nvr_dpc.f
+DPC_TOP := nvr_dpc_top
+DPC_PARAMS_large := -GNUM_DOMAINS=4 -GSENSORS_PER_DOMAIN=4 -GNUM_EVENTS=8 -GNUM_RAILS=2
+DPC_PARAMS_small := -GNUM_DOMAINS=1 -GSENSORS_PER_DOMAIN=2 -GNUM_EVENTS=8 -GNUM_RAILS=1
+
+.PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top \
+	test-dpc test-dpc-model test-dpc-units test-dpc-top coverage coverage-figures \
+	formal mutants mutants-draw synth synth-dpc area pnr gls clean
 
 all: lint elab test
 
@@ -45,7 +52,7 @@ ci-checks-mutants:
 	$(MAKE) mutants MUTANT_JOBS=$(JOBS)
 
 # Lint with Verilator and slang on each shipped build
-lint: $(addprefix lint-,$(BUILDS)) lint-format
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-dpc-,$(BUILDS)) lint-format
 
 # Every RTL file must be in Verible's default format
 lint-format:
@@ -61,15 +68,24 @@ lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) rtl/nvr_lint.vlt -f $(FILELIST)
 	slang --quiet --top $(TOP) $(PARAMS_$*) -f $(FILELIST)
 
+lint-dpc-%:
+	verilator --lint-only -Wall --top-module $(DPC_TOP) $(DPC_PARAMS_$*) rtl/nvr_dpc_lint.vlt -f $(DPC_FILELIST)
+	slang --quiet --top $(DPC_TOP) $(DPC_PARAMS_$*) -f $(DPC_FILELIST)
+
 # Elaboration: no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-dpc-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(PARAMS_$*) --top $(TOP) -f $(FILELIST); script syn/elab.ys"
 
+# The DPC's clock-gate latches are intended and checked by count
+elab-dpc-%:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/dpc-$*.log -p "read_slang --keep-hierarchy $(DPC_PARAMS_$*) --top $(DPC_TOP) -f $(DPC_FILELIST); script syn/dpc_elab.ys"
+
 # Self-checking tests
-test: test-header test-model test-units test-top
+test: test-header test-model test-units test-top test-dpc
 
 test-header:
 	$(PYTHON) dv/tests/check_header.py
@@ -82,6 +98,18 @@ test-units:
 
 test-top:
 	$(PYTHON) dv/run_top.py $(BUILD)/top --build large --build small -j $(TEST_JOBS) --cxx-opt=$(TEST_CXX_OPT) $(COVERAGE_FLAG)
+
+# The DPC is not in the coverage figures yet, so its tests always build without coverage
+test-dpc: test-dpc-model test-dpc-units test-dpc-top
+
+test-dpc-model:
+	$(PYTHON) dv/dpc/model/test_dpc_model.py
+
+test-dpc-units:
+	bash dv/dpc/unit/run_clock.sh $(BUILD)/dpc_unit
+
+test-dpc-top:
+	$(PYTHON) dv/dpc/run_dpc.py $(BUILD)/dpc --build large --build small -j $(TEST_JOBS)
 
 # The tests once more, built with coverage, then the merged figures against their targets. The
 # figures are printed even when a test has failed.
@@ -103,6 +131,9 @@ mutants:
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+synth-dpc:
+	NVR_DESIGN=dpc bash syn/run_synth.sh $(BUILD)/synth_dpc
 
 # Cells and flops per unit of the large build, from a hierarchical synthesis
 area:

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Synthesize the large build with the OpenROAD flow and time it at both corners
+# Synthesize the large build of the regulator or, with NVR_DESIGN=dpc, of the DPC, and time it
+# at both corners
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -7,8 +8,16 @@ out="${1:-$root/build/synth}"
 mkdir -p "$out"
 out="$(cd "$out" && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
+case "${NVR_DESIGN:-nvr}" in
+  nvr) config=config.mk top=nvr_top sdc=constraints.sdc ;;
+  dpc) config=dpc_config.mk top=nvr_dpc_top sdc=dpc_constraints.sdc ;;
+  *)
+    echo "run_synth: unknown design ${NVR_DESIGN}" >&2
+    exit 1
+    ;;
+esac
 flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
-  DESIGN_CONFIG="$root/syn/config.mk" NVR_ROOT="$root" WORK_HOME="$out")
+  DESIGN_CONFIG="$root/syn/$config" NVR_ROOT="$root" WORK_HOME="$out")
 
 fail() {
   echo "run_synth: $*" >&2
@@ -39,7 +48,7 @@ fast_libs="$(flow_var BC_LIB_FILES)"
 # Static timing
 sta_log="$out/sta.log"
 rm -f "$sta_log" "$out/setup_paths.rpt" "$out/hold_paths.rpt"
-NETLIST="$netlist" NVR_ROOT="$root" REPORT_DIR="$out" \
+NETLIST="$netlist" NVR_ROOT="$root" REPORT_DIR="$out" TOP="$top" SDC="$root/syn/$sdc" \
   SLOW_LIBS="$slow_libs" FAST_LIBS="$fast_libs" \
   sta -no_init -exit "$root/syn/sta.tcl" > "$sta_log" 2>&1 ||
   fail "sta failed, see $sta_log"

@@ -1,4 +1,4 @@
-# Post-synthesis timing of the large build at the slow and fast corners
+# Post-synthesis timing of a large build at the slow and fast corners
 define_corners slow fast
 foreach lib $::env(SLOW_LIBS) {
   read_liberty -corner slow $lib
@@ -7,8 +7,8 @@ foreach lib $::env(FAST_LIBS) {
   read_liberty -corner fast $lib
 }
 read_verilog $::env(NETLIST)
-link_design nvr_top
-read_sdc $::env(NVR_ROOT)/syn/constraints.sdc
+link_design $::env(TOP)
+read_sdc $::env(SDC)
 
 # The reset net has no buffer tree before placement and its fanout would swamp
 # every path, so we time only data pins here. Layout times the reset as well.
