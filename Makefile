@@ -8,6 +8,8 @@ TEST_JOBS ?= $(JOBS)
 TEST_CXX_OPT ?= -O2
 FORMAL_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
+# Rows of a mutant run, the ci=yes rows unless --all or --only M03,M17 is given
+MUTANT_ROWS ?=
 
 # Job budget of the checks that run side by side in CI
 CI_FORMAL_JOBS := $(shell [ $(JOBS) -ge 8 ] && echo 2 || echo 1)
@@ -28,7 +30,7 @@ DPC_PARAMS_small := -GNUM_DOMAINS=1 -GSENSORS_PER_DOMAIN=2 -GNUM_EVENTS=8 -GNUM_
 
 .PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top \
 	test-dpc test-dpc-model test-dpc-units test-dpc-top coverage coverage-figures \
-	formal mutants mutants-draw synth synth-dpc area pnr gls clean
+	formal mutants mutants-dpc mutants-draw synth synth-dpc area pnr gls clean
 
 all: lint elab test
 
@@ -127,7 +129,12 @@ formal:
 # Deliberate one-line faults from the committed table, top-level rows on one gated build per size
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --out $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-	  --cxx-opt=$(TEST_CXX_OPT)
+	  --cxx-opt=$(TEST_CXX_OPT) $(MUTANT_ROWS)
+
+# The DPC's own table, on a gated copy of its own
+mutants-dpc:
+	$(PYTHON) scripts/mutants.py run --table dv/dpc/mutants.tsv --out $(BUILD)/dpc_mutants --jobs $(MUTANT_JOBS) \
+	  --cxx-opt=$(TEST_CXX_OPT) $(MUTANT_ROWS)
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth

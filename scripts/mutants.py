@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Draw and run the deliberate one-line RTL faults of dv/mutants.tsv."""
+"""Draw and run the deliberate one-line RTL faults of a mutant table (dv/mutants.tsv)."""
 
 import argparse
 import concurrent.futures
 import dataclasses
+import functools
 import hashlib
 import importlib.util
 import os
@@ -27,7 +28,7 @@ HEADER = """# Deliberate test bugs. Every row is a one-line fault that is applie
 # Lines were drawn with shuf (scripts/mutants.py draw) and the fault picked from the fixed
 # operator list of that script. Rows are only added. A row leaves only when it does not build
 # or its line is gone. Columns are tab separated; ci=yes rows run in CI. Draws skip reset
-# branches, whose faults only change reset values; M01 to M10 were drawn before that rule.
+# branches, whose faults only change reset values.
 # A waiver gives its reason; at most two rows are waived.
 """
 
@@ -86,9 +87,33 @@ BUILD_PARAMS = {
     "small": "-GNUM_RAILS=1 -GNUM_PHASES=4",
 }
 
-TOP_TEST = "{python} dv/run_top.py {build} --build {size} -j 2 --cxx-opt={cxx_opt} {name}"
+
+@dataclasses.dataclass(frozen=True)
+class Bench:
+    runner: str
+    programs: str
+    binary: str
+    mismatch: str
+    build_options: tuple = ()
+
+
+# Top-level testbenches by the prefix of a row's test. Every runner has TESTS, build and run_one
+# as dv/run_top.py has them, and the DPC's build also takes its design sources.
+BENCHES = {
+    "top": Bench("dv/run_top.py", "dv/tests", "nvr_tb", r"MISMATCH"),
+    "dpc": Bench("dv/dpc/run_dpc.py", "dv/dpc/tests", "nvr_dpc_tb", r"^cycle \d+ .*: expected .*, seen ",
+                 (("design", None),)),
+}
+
+TOP_TEST = "{python} {runner} {build} --build {size} -j 2 --cxx-opt={cxx_opt} {name}"
 UNIT_TEST = "bash dv/unit/run_units.sh {build} {name}"
+UNIT_TESTS = {"dpc_clock": "bash dv/dpc/unit/run_clock.sh {build}"}
 UNIT_RESULT = re.compile(r"^([0-9]+) passed, ([0-9]+) failed", re.MULTILINE)
+
+
+def unit_command(name, build):
+    return UNIT_TESTS.get(name, UNIT_TEST).format(build=build, name=name)
+
 
 def read_table(path):
     rows = []
@@ -103,7 +128,11 @@ def read_table(path):
 
 
 def write_table(path, rows):
-    lines = [HEADER.rstrip("\n"), "\t".join(COLUMNS)]
+    """Rows under the table's own header, or under HEADER for a new table."""
+    header = HEADER.rstrip("\n").splitlines()
+    if path.exists():
+        header = [text for text in path.read_text().splitlines() if text.startswith("#")] or header
+    lines = header + ["\t".join(COLUMNS)]
     for row in rows:
         lines.append("\t".join(row[column] for column in COLUMNS))
     path.write_text("\n".join(lines) + "\n")
@@ -249,13 +278,12 @@ def copy_tree(source, target):
     shutil.copytree(source, target, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
 
 
-def top_size(source, name):
+def top_size(source, kind, name):
     """Large unless the test runs only on the small build. Every mutated line is live in the
     large build except code for a one-rail build, and those rows carry an equivalence proof."""
-    sys.path.insert(0, str(source / "dv"))
-    import run_top  # noqa: E402
-    sys.path.pop(0)
-    for test in run_top.TESTS:
+    if kind not in BENCHES:
+        return None
+    for test in load_runner(source, kind).TESTS:
         if test.name == name:
             return "large" if "large" in test.builds else "small"
     return None
@@ -480,6 +508,10 @@ def gate(row, number):
     old, new = row["old"], row["new"]
     check = f"(nvr_mutant == {number})"
 
+    # A selector in a loop header or a generate condition would not elaborate
+    if re.match(r"for\b", old) or re.search(r"\bbegin\s*:", old):
+        return None, "loop header or generate block"
+
     # Whole statement
     if not KEYWORD.match(old):
         old_statement, new_statement = STATEMENT.match(old), STATEMENT.match(new)
@@ -532,14 +564,14 @@ def add_selector(path):
     return False
 
 
-PROGRAM = re.compile(r"^`NVR_TEST\((\w+)\)\s*$")
+PROGRAM = re.compile(r"^`NVR_(?:DPC_)?TEST\((\w+)\)\s*$")
 
 
-def keep_programs(tree, benches):
+def keep_programs(tree, kind, benches):
     """Remove from a copy every test program that none of its runs selects. The test programs are
     nearly all of the testbench C++, and a test runs the same code with the others gone."""
     kept = set()
-    for path in sorted((tree / "dv" / "tests").glob("*.svh")):
+    for path in sorted((tree / BENCHES[kind].programs).glob("*.svh")):
         lines = path.read_text().splitlines(keepends=True)
         remaining = []
         for text in lines:
@@ -591,38 +623,41 @@ def gated_tree(rows, tree):
     return gated, alone
 
 
-# Top-level builds and runs through the tree's own dv/run_top.py
+# Top-level builds and runs through the tree's own runner
 
-def load_run_top(tree):
-    spec = importlib.util.spec_from_file_location(f"run_top_{abs(hash(str(tree)))}", tree / "dv" / "run_top.py")
+@functools.lru_cache(maxsize=None)
+def load_runner(tree, kind):
+    name = f"{kind}_runner_{abs(hash(str(tree)))}"
+    spec = importlib.util.spec_from_file_location(name, tree / BENCHES[kind].runner)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     return module
 
 
 def compile_bench(args):
-    run_top = load_run_top(Path(args.tree).resolve())
-    binary = run_top.build(Path(args.out).resolve(), args.size, args.jobs, args.cxx_opt)
+    runner = load_runner(Path(args.tree).resolve(), args.bench)
+    options = dict(BENCHES[args.bench].build_options)
+    binary = runner.build(Path(args.out).resolve(), args.size, args.jobs, args.cxx_opt, **options)
     return 0 if binary else 1
 
 
 def simulate(args):
-    run_top = load_run_top(Path(args.tree).resolve())
-    tests = [test for test in run_top.TESTS if test.name == args.test and args.size in test.builds]
+    runner = load_runner(Path(args.tree).resolve(), args.bench)
+    tests = [test for test in runner.TESTS if test.name == args.test and args.size in test.builds]
     if not tests:
         print(f"no test {args.test} in the {args.size} build")
         return 1
     test = dataclasses.replace(tests[0], plusargs=tests[0].plusargs + [f"+NVR_MUTANT={args.mutant}"], known="")
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    tag, passed, notes = run_top.run_one(Path(args.binary).resolve(), out, args.size, test)[:3]
+    tag, passed, notes = runner.run_one(Path(args.binary).resolve(), out, args.size, test)[:3]
     print(f"{'PASS' if passed else 'FAIL'} {tag}")
     for note in notes:
         print(f"    {note}")
     return 0
 
 
-def judge(code, output, run_dir, name, size):
+def judge(code, output, run_dir, name, size, kind):
     """Outcome of one gated run. Only a failed check, the cycle watchdog (which fails the test) or
     an assertion is a kill. A crash or a run without a result line is an error."""
     if code is None:
@@ -637,8 +672,8 @@ def judge(code, output, run_dir, name, size):
         return "survived"
     if re.search(r"^TEST \S+ FAILED", text, re.MULTILINE) or "Assertion failed" in text:
         return "killed"
-    if re.search(r"^TEST \S+ PASSED", text, re.MULTILINE) and "MISMATCH" in model_text \
-            and "Traceback" not in model_text:
+    if re.search(r"^TEST \S+ PASSED", text, re.MULTILINE) \
+            and re.search(BENCHES[kind].mismatch, model_text, re.MULTILINE) and "Traceback" not in model_text:
         return "killed"
     return "error"
 
@@ -646,7 +681,7 @@ def judge(code, output, run_dir, name, size):
 def run_baseline_unit(name, out, timeout):
     """The product tree against a unit bench, so a kill never comes from a test that fails anyway."""
     build = out / "baseline" / f"unit-{name}"
-    code, output, elapsed = run_command(UNIT_TEST.format(build=build, name=name), out / "source", timeout)
+    code, output, elapsed = run_command(unit_command(name, build), out / "source", timeout)
     (out / "baseline" / f"unit-{name}.log").write_text(output)
     result = UNIT_RESULT.findall(output)
     return code == 0 and bool(result) and result[-1][1] == "0", elapsed
@@ -686,15 +721,16 @@ def run_one(row, out, timeout, cxx_opt):
                 return "not-proved", line, size, total, output[-600:]
         return "equivalent", line, "+".join(sizes), total, ""
 
-    size = "unit" if kind == "unit" else top_size(out / "source", name)
+    size = "unit" if kind == "unit" else top_size(out / "source", kind, name)
     if size is None:
         return "no-test", line, "", 0.0, f"no test {name}"
     if kind == "unit":
-        command = UNIT_TEST.format(build=build, name=name)
+        command = unit_command(name, build)
     else:
-        tests = load_run_top(out / "source").TESTS
-        keep_programs(tree, {test.bench or test.name for test in tests if test.name == name})
-        command = TOP_TEST.format(python=sys.executable, build=build, size=size, cxx_opt=cxx_opt, name=name)
+        tests = load_runner(out / "source", kind).TESTS
+        keep_programs(tree, kind, {test.bench or test.name for test in tests if test.name == name})
+        command = TOP_TEST.format(python=sys.executable, runner=BENCHES[kind].runner, build=build, size=size,
+                                  cxx_opt=cxx_opt, name=name)
     code, output, elapsed = run_command(command, tree, timeout)
     (out / row["id"] / "run.log").write_text(output)
     if code is None:
@@ -768,24 +804,29 @@ def run(args):
     # One snapshot of the tree for the baselines and every copy, because the tree may change
     copy_tree(ROOT, out / "source")
 
-    # Top-level rows share one gated copy, and a build of it per size
+    # Top-level rows share one gated copy, and a build of it per testbench and size
     sizes = {}
     for row in selected:
         kind, name = row["test"].split(":", 1)
-        if kind == "top":
-            sizes[row["id"]] = top_size(out / "source", name)
-    top_rows = [row for row in selected if sizes.get(row["id"])]
+        size = top_size(out / "source", kind, name)
+        if size:
+            sizes[row["id"]] = (kind, size)
+    top_rows = [row for row in selected if row["id"] in sizes]
     copy_tree(out / "source", out / "gated" / "tree")
     gated, alone = gated_tree(top_rows, out / "gated" / "tree")
-    source_tests = load_run_top(out / "source").TESTS
-    names = {row["test"].split(":", 1)[1] for row in top_rows if row["id"] in gated}
-    keep_programs(out / "gated" / "tree", {test.bench or test.name for test in source_tests if test.name in names})
+
+    # Rows on their own copies still take their baselines from the gated build
+    for kind in sorted({kind for kind, _ in sizes.values()}):
+        names = {row["test"].split(":", 1)[1] for row in top_rows if sizes[row["id"]][0] == kind}
+        source_tests = load_runner(out / "source", kind).TESTS
+        keep_programs(out / "gated" / "tree", kind,
+                      {test.bench or test.name for test in source_tests if test.name in names})
     for identifier, reason in sorted(alone.items()):
         print(f"{identifier} runs on its own copy: {reason}")
-    builds = sorted({sizes[row["id"]] for row in top_rows}, key=lambda size: size != "large")
+    builds = sorted(set(sizes.values()), key=lambda key: (key[1] != "large", key[0]))
 
     # Memory caps the C++ jobs the same way as for the tests
-    share = load_run_top(out / "source").build_jobs(args.jobs, len(builds))
+    share = load_runner(out / "source", "top").build_jobs(args.jobs, len(builds))
     results = {}
     reference = {}
     binaries = {}
@@ -796,37 +837,41 @@ def run(args):
         results[identifier] = result
         print(f"{identifier} {result[0]} after {result[3]:.0f} s", flush=True)
 
-    def gated_run(identifier, size, name, number):
-        run_dir = out / (identifier if number else f"baseline/{size}")
-        command = (f"{sys.executable} {ROOT / 'scripts' / 'mutants.py'} simulate --tree {out / 'gated' / 'tree'} "
-                   f"--binary {binaries[size]} --size {size} --test {name} --mutant {number} --out {run_dir}")
+    def gated_run(identifier, key, name, number):
+        kind, size = key
+        run_dir = out / (identifier if number else f"baseline/{kind}-{size}")
+        command = (f"{sys.executable} {ROOT / 'scripts' / 'mutants.py'} simulate --bench {kind} "
+                   f"--tree {out / 'gated' / 'tree'} --binary {binaries[key]} --size {size} --test {name} "
+                   f"--mutant {number} --out {run_dir}")
         code, output, elapsed = run_command(command, out, args.timeout)
         run_dir.mkdir(parents=True, exist_ok=True)
         (run_dir / f"{name}.run.log").write_text(output)
-        return judge(code, output, run_dir, name, size), output, elapsed
+        return judge(code, output, run_dir, name, size, kind), output, elapsed
 
-    def after_build(size):
+    def after_build(key):
+        kind, size = key
+
         def done(result):
             nonlocal failed_setup
-            (out / "gated" / f"compile-{size}.log").write_text(str(result[1]))
+            (out / "gated" / f"compile-{kind}-{size}.log").write_text(str(result[1]))
             if result[0] is None or result[0] != 0:
-                print(f"build {size} failed, see {out / 'gated' / 'build' / size / 'build.log'}")
+                print(f"build {kind} {size} failed, see {out / 'gated' / 'build' / kind / size / 'build.log'}")
                 failed_setup += 1
                 for row in top_rows:
-                    if sizes[row["id"]] == size and row["id"] in gated:
+                    if sizes[row["id"]] == key and row["id"] in gated:
                         report(row["id"], ("error", gated[row["id"]], size, 0.0, "gated build failed"))
                 return []
-            timings[f"build {size}"] = result[2]
-            print(f"gated {size} build after {result[2]:.0f} s", flush=True)
-            binaries[size] = out / "gated" / "build" / size / "nvr_tb"
+            timings[f"build {kind} {size}"] = result[2]
+            print(f"gated {kind} {size} build after {result[2]:.0f} s", flush=True)
+            binaries[key] = out / "gated" / "build" / kind / size / BENCHES[kind].binary
             tasks = []
-            names = sorted({row["test"].split(":", 1)[1] for row in top_rows if sizes[row["id"]] == size})
+            names = sorted({row["test"].split(":", 1)[1] for row in top_rows if sizes[row["id"]] == key})
             for name in names:
-                tasks.append(Task(1, 1, gated_run, ("baseline", size, name, 0), baseline_done(size, name)))
+                tasks.append(Task(1, 1, gated_run, ("baseline", key, name, 0), baseline_done(key, name)))
             for row in top_rows:
-                if sizes[row["id"]] == size and row["id"] in gated:
+                if sizes[row["id"]] == key and row["id"] in gated:
                     name = row["test"].split(":", 1)[1]
-                    tasks.append(Task(1, 1, gated_run, (row["id"], size, name, int(row["id"][1:])),
+                    tasks.append(Task(1, 1, gated_run, (row["id"], key, name, int(row["id"][1:])),
                                       row_done(row, size)))
             return tasks
         return done
@@ -842,14 +887,16 @@ def run(args):
             return []
         return done
 
-    def baseline_done(size, name):
+    def baseline_done(key, name):
+        kind, size = key
+
         def record(result):
             status, _, elapsed = result
-            reference[("top", size, name)] = status == "survived"
-            timings[f"baseline top:{name} {size}"] = elapsed
-            print(f"baseline top:{name} {size} {'pass' if status == 'survived' else 'FAIL'} after {elapsed:.0f} s",
+            reference[(kind, size, name)] = status == "survived"
+            timings[f"baseline {kind}:{name} {size}"] = elapsed
+            print(f"baseline {kind}:{name} {size} {'pass' if status == 'survived' else 'FAIL'} after {elapsed:.0f} s",
                   flush=True)
-        return unless_crashed(f"top:{name} {size}", record)
+        return unless_crashed(f"{kind}:{name} {size}", record)
 
     def row_done(row, size):
         def done(result):
@@ -875,14 +922,16 @@ def run(args):
             return []
         return done
 
-    def build_task(size):
-        command = (f"{sys.executable} {ROOT / 'scripts' / 'mutants.py'} compile --tree {out / 'gated' / 'tree'} "
-                   f"--size {size} --jobs {share} --cxx-opt={args.cxx_opt} --out {out / 'gated' / 'build'}")
-        return Task(0, share, run_command, (command, out, args.timeout), after_build(size))
+    def build_task(key):
+        kind, size = key
+        command = (f"{sys.executable} {ROOT / 'scripts' / 'mutants.py'} compile --bench {kind} "
+                   f"--tree {out / 'gated' / 'tree'} --size {size} --jobs {share} --cxx-opt={args.cxx_opt} "
+                   f"--out {out / 'gated' / 'build' / kind}")
+        return Task(0, share, run_command, (command, out, args.timeout), after_build(key))
 
     # Builds first, then the top-level runs as each build ends, and the unit and equivalence rows
     # whenever cores are free
-    tasks = [build_task(size) for size in builds]
+    tasks = [build_task(key) for key in builds]
     units = sorted({row["test"].split(":", 1)[1] for row in selected if row["test"].startswith("unit:")})
     tasks += [Task(2, 2, run_baseline_unit, (name, out, args.timeout), unit_baseline_done(name)) for name in units]
     for row in selected:
@@ -890,7 +939,7 @@ def run(args):
             continue
         kind = row["test"].split(":", 1)[0]
         cores = 1 if kind == "equiv" else 2
-        tasks.append(Task(2 if kind != "top" else 0, cores, run_one, (row, out, args.timeout, args.cxx_opt),
+        tasks.append(Task(2 if kind not in BENCHES else 0, cores, run_one, (row, out, args.timeout, args.cxx_opt),
                           single_done(row)))
     workers = max(1, args.jobs)
     dispatch(tasks, workers)
@@ -898,20 +947,21 @@ def run(args):
     passed = 0
     failed = failed_setup
     for key, good in sorted(reference.items()):
-        print(f"baseline {key[0]}:{key[2]} {key[1] if key[0] == 'top' else ''} {'pass' if good else 'FAIL'}")
+        print(f"baseline {key[0]}:{key[2]} {key[1] if key[0] != 'unit' else ''} {'pass' if good else 'FAIL'}")
         failed += not good
+    width = max(6, *(len(row["unit"]) for row in selected))
     for row in selected:
         status, line, size, elapsed, tail = results[row["id"]]
         kind, name = row["test"].split(":", 1)
         size_key = name if kind == "unit" else size
-        if kind in ("top", "unit") and status in ("killed", "survived") \
+        if (kind in BENCHES or kind == "unit") and status in ("killed", "survived") \
                 and not reference.get((kind, size_key, name), False):
             status = "no-baseline"
         waived = status == "survived" and bool(row["waiver"])
         good = status in ("killed", "equivalent") or waived
         label = "waived" if waived else status
         moved = f" (line {line})" if line and str(line) != row["line"] else ""
-        print(f"{row['id']} {row['unit']:6} {row['test']:36} {size:11} {label:12} {elapsed:6.0f} s{moved}")
+        print(f"{row['id']} {row['unit']:{width}} {row['test']:36} {size:11} {label:12} {elapsed:6.0f} s{moved}")
         if not good and tail:
             print("    " + tail.strip().replace("\n", "\n    "))
         passed += good
@@ -920,9 +970,10 @@ def run(args):
     if waivers > 2:
         print(f"{waivers} waivers, at most 2 are allowed")
         failed += 1
-    for size in builds:
-        if f"build {size}" in timings:
-            print(f"gated {size} build with {share} jobs and {args.cxx_opt}: {timings[f'build {size}']:.0f} s")
+    for kind, size in builds:
+        if f"build {kind} {size}" in timings:
+            print(f"gated {kind} {size} build with {share} jobs and {args.cxx_opt}: "
+                  f"{timings[f'build {kind} {size}']:.0f} s")
     print(f"wall time {time.monotonic() - wall:.0f} s with {workers} cores")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
@@ -949,12 +1000,14 @@ def main():
     run_parser.add_argument("--only", default="")
     # Steps of a run, each started as its own process so that a time-out can end it
     compile_parser = commands.add_parser("compile")
+    compile_parser.add_argument("--bench", choices=sorted(BENCHES), default="top")
     compile_parser.add_argument("--tree", required=True)
     compile_parser.add_argument("--size", required=True)
     compile_parser.add_argument("--jobs", type=int, default=2)
     compile_parser.add_argument("--cxx-opt", default="-O0")
     compile_parser.add_argument("--out", required=True)
     simulate_parser = commands.add_parser("simulate")
+    simulate_parser.add_argument("--bench", choices=sorted(BENCHES), default="top")
     simulate_parser.add_argument("--tree", required=True)
     simulate_parser.add_argument("--binary", required=True)
     simulate_parser.add_argument("--size", required=True)
