@@ -1,0 +1,698 @@
+// Droop path, edge generator and sensor tests
+
+function automatic void force_all(input int code);
+  for (int s = 0; s < NUM_SENSORS; s++) u_sensors.forced[s] = code;
+endfunction
+
+// One code at the port for the given number of cycles, from the cycle of the call
+task automatic pulse_code(input int sensor, input int code, input int length = 1);
+  int previous;
+  previous = u_sensors.forced[sensor];
+  u_sensors.forced[sensor] = code;
+  cycles(length);
+  u_sensors.forced[sensor] = previous;
+endtask
+
+task automatic droop_settings(input int emerg, input int warn, input int count, input int emerg_ratio,
+                              input int warn_ratio, input int hold);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    set_levels(d, emerg, warn, count);
+    reg_write(domain_reg(d, DREG_EMERG_RATIO), emerg_ratio);
+    reg_write(domain_reg(d, DREG_WARN_RATIO), warn_ratio);
+    reg_write(domain_reg(d, DREG_HOLD), hold);
+  end
+endtask
+
+function automatic int ratio_port(input int domain);
+  return int'(trace_ratio[domain*RATIO_W+:RATIO_W]);
+endfunction
+
+// Waits for the domain's ratio trace to show the value and returns the cycle
+task automatic wait_ratio(input int domain, input int value, input int limit, output longint seen);
+  longint start;
+  start = cycle;
+  seen = -1;
+  forever begin
+    @(negedge clk);
+    if (trace_ratio_valid[domain] && ratio_port(domain) == value) begin
+      seen = cycle;
+      break;
+    end
+    if (cycle - start > limit) break;
+  end
+  check(seen >= 0, $sformatf("domain %0d ratio did not reach %0d within %0d cycles", domain, value, limit));
+endtask
+
+// The strobe of the given cycle must show the value, and no strobe may come before it
+task automatic expect_ratio_at(input int domain, input longint when, input int value);
+  while (cycle < when || clk) begin
+    @(negedge clk);
+    if (cycle < when)
+      check(!trace_ratio_valid[domain], $sformatf("domain %0d ratio %0d shown in cycle %0d, before cycle %0d", domain,
+                                                  ratio_port(domain), cycle, when));
+  end
+  check(cycle == when && trace_ratio_valid[domain] && ratio_port(domain) == value,
+        $sformatf("domain %0d: ratio strobe %b value %0d in cycle %0d, expected %0d", domain,
+                  trace_ratio_valid[domain], ratio_port(domain), cycle, value));
+endtask
+
+task automatic wait_full_ratio(input int domain, input int limit = 20000);
+  int waited;
+  waited = 0;
+  while (waited < limit) begin
+    logic [31:0] data;
+    reg_read(domain_reg(domain, DREG_RATIO), data);
+    if (data == RATIO_ONE) return;
+    cycles(20);
+    waited += 23;
+  end
+  check(0, $sformatf("domain %0d not back at the full ratio", domain));
+endtask
+
+task automatic check_emergency_counts();
+  for (int d = 0; d < NUM_DOMAINS; d++)
+    reg_read_check(domain_reg(d, DREG_EMERG_EVENTS), monitor_entries[d], 32'hFFFF_FFFF,
+                   $sformatf("domain %0d emergency entries", d));
+endtask
+
+// Emergency codes in many situations; the monitors check every forced skip
+task automatic test_droop_response();
+  int skips[NUM_DOMAINS];
+  begin_test();
+  force_all(150);
+  droop_settings(100, 0, 4, 16384, 49152, 30);
+  reg_write(REG_RAMP_STEP, 8192);
+  reg_write(REG_RAMP_INTERVAL, 4);
+  reg_write(REG_WINDOW, 1024);
+  reg_write(domain_reg(0, DREG_SW_RATIO), 65536);
+  if (NUM_DOMAINS > 1) reg_write(domain_reg(1, DREG_SW_RATIO), 40000);
+  if (NUM_DOMAINS > 2) reg_write(domain_reg(2, DREG_SW_RATIO), 1024);
+  enable_dpc();
+  cycles(200);
+
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    int first;
+    first = d * SENSORS_PER_DOMAIN;
+    skips[d] = 0;
+
+    // One code below the level, then a long one
+    pulse_code(first, 90);
+    cycles(300);
+    pulse_code(first + SENSORS_PER_DOMAIN - 1, 0, 10);
+    cycles(300);
+
+    // A second emergency during the ramp after the hold
+    pulse_code(first, 99);
+    cycles(36);
+    pulse_code(first, 50);
+    cycles(300);
+
+    // A new entry before any enabled edge finds the skip disarmed
+    pulse_code(first, 90);
+    pulse_code(first, 150);
+    pulse_code(first, 90);
+    cycles(300);
+
+    // Every sensor of the domain in the same cycle
+    for (int k = 0; k < SENSORS_PER_DOMAIN; k++) u_sensors.forced[first+k] = 20 + k;
+    cycles(1);
+    for (int k = 0; k < SENSORS_PER_DOMAIN; k++) u_sensors.forced[first+k] = 150;
+    cycles(300);
+  end
+
+  // Offset trim, a masked sensor and a level of 0
+  reg_write(sensor_cfg_reg(0), 50);
+  if (SENSORS_PER_DOMAIN > 1) reg_write(sensor_cfg_reg(1), 32'(1 << SENSOR_MASK_BIT));
+  commit_and_wait();
+  pulse_code(0, 60);
+  cycles(100);
+  pulse_code(0, 40);
+  cycles(300);
+  if (SENSORS_PER_DOMAIN > 1) begin
+    pulse_code(1, 10, 5);
+    cycles(300);
+  end
+  set_levels(0, 0, 0, 4);
+  commit_and_wait();
+  pulse_code(0, 0, 5);
+  cycles(300);
+
+  // With DROOP_EN clear nothing responds
+  reg_write(REG_CTRL, 32'h1);
+  set_levels(0, 100, 0, 4);
+  commit_and_wait();
+  pulse_code(0, 0, 5);
+  cycles(300);
+
+  check_emergency_counts();
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    check(monitor_responses[d] == monitor_skips[d], $sformatf("domain %0d: %0d skips, %0d responses checked", d,
+                                                           monitor_skips[d], monitor_responses[d]));
+    check(monitor_skips[d] >= 5, $sformatf("domain %0d: only %0d forced skips", d, monitor_skips[d]));
+  end
+endtask
+
+// Review case D2: the first 32 enables after an emergency at the full ratio
+task automatic test_emergency_full_ratio();
+  longint code_cycle;
+  begin_test();
+  force_all(150);
+  droop_settings(100, 0, 4, 16384, 49152, 256);
+  enable_dpc();
+  cycles(300);
+
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    align();
+    code_cycle = cycle;
+    pulse_code(d * SENSORS_PER_DOMAIN, 90);
+    expect_ratio_at(d, code_cycle + 3, 16384);
+    cycles(40);
+
+    // E(t) to E(t + 31): enabled up to t + 1, withheld t + 2 to t + 5, then every fourth cycle
+    for (int j = 0; j < 32; j++) begin
+      logic expected;
+      expected = j <= 1 || (j >= 6 && (j - 6) % 4 == 0);
+      check(enable_at(d, code_cycle + j) == expected,
+            $sformatf("domain %0d: E(t + %0d) is %0d, expected %0d", d, j, enable_at(d, code_cycle + j), expected));
+    end
+    check(droop_alert, "o_droop_alert low during the hold");
+    wait_full_ratio(d);
+  end
+
+  // An emergency ratio of 65536 still withholds exactly one edge
+  for (int d = 0; d < NUM_DOMAINS; d++) reg_write(domain_reg(d, DREG_EMERG_RATIO), 65536);
+  commit_and_wait();
+  cycles(10);
+  code_cycle = cycle;
+  pulse_code(0, 90);
+  cycles(40);
+  for (int j = 0; j < 32; j++)
+    check(enable_at(0, code_cycle + j) == (j != 2), $sformatf("EMERG_RATIO 65536: E(t + %0d) is %0d", j,
+                                                              enable_at(0, code_cycle + j)));
+  check_emergency_counts();
+endtask
+
+// Review case D1: supply ringing across the emergency level with EMERG_RATIO at the floor
+task automatic test_ringing_at_floor();
+  longint start;
+  longint edges;
+  begin_test();
+  droop_settings(135, 0, 4, RATIO_FLOOR, 49152, 0);
+  for (int d = 0; d < NUM_DOMAINS; d++) reg_write(domain_reg(d, DREG_SW_RATIO), d == 0 ? RATIO_FLOOR : 30000);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc();
+
+  // Closed loop: the regulator output rings every 43 cycles
+  for (int d = 0; d < NUM_DOMAINS; d++) u_load.set_activity(d, 0.5);
+  u_power.set_ringing(0.05, 43);
+  cycles(20000);
+  u_power.set_ringing(0.0, 0);
+
+  // The same on forced codes, at every phase of the accumulator
+  for (int phase = 0; phase < 64; phase++) begin
+    force_all(150);
+    cycles(phase + 1);
+    for (int j = 0; j < 8; j++) begin
+      force_all(100);
+      cycles(5);
+      force_all(150);
+      cycles(38);
+    end
+  end
+  force_all(-1);
+  cycles(200);
+
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    $display("domain %0d longest gap at the floor: %0d cycles, %0d across a skip, %0d forced skips", d,
+             monitor_max_gap[d], monitor_max_skip_gap[d], monitor_skips[d]);
+    check(monitor_skips[d] > 100, $sformatf("domain %0d saw only %0d forced skips", d, monitor_skips[d]));
+  end
+  check(monitor_max_skip_gap[0] > 64, "domain 0 never had a gap across a skip beyond 64 cycles");
+  check_emergency_counts();
+endtask
+
+// Load step on domain 0 with the droop response off and then on
+task automatic load_step(input string label, output real lowest, output longint withheld);
+  longint start;
+  lowest = 10.0;
+  withheld = 0;
+  for (int d = 0; d < NUM_DOMAINS; d++) u_load.set_activity(d, 0.1);
+  cycles(3000);
+  start = cycle;
+  u_load.set_activity(0, 1.0);
+  for (int k = 0; k < 400; k++) begin
+    @(negedge clk);
+    if (u_power.local_volts[0] < lowest) lowest = u_power.local_volts[0];
+  end
+  for (longint k = start; k < start + 390; k++) withheld += !enable_at(0, k);
+  $display("load step with the droop response %s: lowest %0.4f V at domain 0, %0d edges withheld", label, lowest,
+           withheld);
+  u_load.set_activity(0, 0.1);
+  cycles(2000);
+endtask
+
+task automatic test_load_step_droop();
+  real lowest_off;
+  real lowest_on;
+  longint withheld_off;
+  longint withheld_on;
+  logic [31:0] entries;
+  begin_test();
+  u_sensors.set_noise(1);
+  for (int s = 0; s < NUM_SENSORS; s++) u_sensors.offset[s] = (s % 3) - 1;
+  droop_settings(125, 0, 4, 16384, 49152, 64);
+  reg_write(REG_RAMP_STEP, 2048);
+  reg_write(REG_RAMP_INTERVAL, 4);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc(0);
+  load_step("off", lowest_off, withheld_off);
+  check(withheld_off == 0, "edges withheld with DROOP_EN clear");
+  reg_read_check(domain_reg(0, DREG_EMERG_EVENTS), 0);
+
+  reg_write(REG_CTRL, 32'h3);
+  commit_and_wait();
+  load_step("on", lowest_on, withheld_on);
+  reg_read(domain_reg(0, DREG_EMERG_EVENTS), entries);
+  check(entries > 0, "no emergency entry on the load step");
+  check(withheld_on > 0, "no edge withheld on the load step");
+  check(lowest_on > lowest_off + 0.005,
+        $sformatf("droop response gained only %0.1f mV", 1000.0 * (lowest_on - lowest_off)));
+  check_emergency_counts();
+endtask
+
+// Warn runs: WARN_COUNT consecutive registered codes below the level, missing strobes in between
+task automatic warn_run(input int sensor, input int length, input logic gaps);
+  for (int k = 0; k < length; k++) begin
+    u_sensors.forced[sensor] = 110;
+    u_sensors.silent[sensor] = 1'b0;
+    cycles(1);
+    if (gaps) begin
+      u_sensors.silent[sensor] = 1'b1;
+      cycles(2);
+      u_sensors.silent[sensor] = 1'b0;
+    end
+  end
+  u_sensors.forced[sensor] = 150;
+endtask
+
+task automatic test_warn_deglitch();
+  longint start;
+  logic [31:0] count;
+  int warns;
+  begin_test();
+  force_all(150);
+  droop_settings(0, 120, 4, 16384, 49152, 20);
+  reg_write(REG_RAMP_STEP, 16384);
+  reg_write(REG_RAMP_INTERVAL, 2);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc();
+  cycles(50);
+  warns = 0;
+
+  // Three codes are a glitch
+  warn_run(0, 3, 1'b0);
+  cycles(100);
+  reg_read_check(domain_reg(0, DREG_WARN_EVENTS), 0);
+  reg_read_check(domain_reg(0, DREG_RATIO), RATIO_ONE);
+
+  // The fourth code, strobed in cycle t, warns in cycle t + 2 and the ratio shows at t + 9
+  align();
+  start = cycle;
+  warn_run(0, 4, 1'b0);
+  expect_ratio_at(0, start + 9, 49152);
+  warns++;
+  wait_full_ratio(0);
+
+  // Missing strobes do not break a run
+  warn_run(0, 4, 1'b1);
+  cycles(20);
+  warns++;
+  reg_read_check(domain_reg(0, DREG_WARN_EVENTS), warns);
+  wait_full_ratio(0);
+
+  // A code at or above the level ends the run
+  warn_run(0, 2, 1'b0);
+  pulse_code(0, 120);
+  warn_run(0, 2, 1'b0);
+  cycles(40);
+  reg_read_check(domain_reg(0, DREG_WARN_EVENTS), warns);
+
+  // WARN_COUNT 0 acts as 1, and 15 needs fifteen codes
+  set_levels(0, 0, 120, 0);
+  commit_and_wait();
+  pulse_code(0, 119);
+  cycles(40);
+  warns++;
+  reg_read_check(domain_reg(0, DREG_WARN_EVENTS), warns);
+  wait_full_ratio(0);
+  set_levels(0, 0, 120, 15);
+  commit_and_wait();
+  warn_run(0, 14, 1'b0);
+  cycles(40);
+  reg_read_check(domain_reg(0, DREG_WARN_EVENTS), warns);
+  warn_run(0, 20, 1'b0);
+  cycles(40);
+  warns++;
+  reg_read_check(domain_reg(0, DREG_WARN_EVENTS), warns);
+  wait_full_ratio(0);
+
+  // WARN_LEVEL 0 never warns
+  set_levels(0, 0, 0, 1);
+  commit_and_wait();
+  pulse_code(0, 0, 30);
+  cycles(40);
+  reg_read_check(domain_reg(0, DREG_WARN_EVENTS), warns);
+  reg_read(REG_STATUS, count);
+  check(count[ST_WARN] && !count[ST_EMERGENCY], $sformatf("STATUS 0x%08h after the warns", count));
+endtask
+
+// Ramp after a droop: exactly RAMP_STEP every RAMP_INTERVAL cycles
+task automatic ramp_case(input int emerg_ratio, input int step, input int interval, input int limit);
+  longint seen;
+  longint last;
+  int value;
+  int rises;
+  int expected_step;
+  int expected_interval;
+  expected_step = step > 1 ? step : 1;
+  expected_interval = interval > 1 ? interval : 1;
+  for (int d = 0; d < NUM_DOMAINS; d++) reg_write(domain_reg(d, DREG_EMERG_RATIO), emerg_ratio);
+  reg_write(REG_RAMP_STEP, step);
+  reg_write(REG_RAMP_INTERVAL, interval);
+  commit_and_wait();
+  cycles(10);
+  pulse_code(0, 50);
+  wait_ratio(0, emerg_ratio, 20, seen);
+
+  // The hold ends, then one rise every interval
+  value = emerg_ratio;
+  last = -1;
+  rises = 0;
+  while (value < RATIO_ONE && cycle - seen < limit) begin
+    @(negedge clk);
+    if (trace_ratio_valid[0]) begin
+      int next;
+      next = ratio_port(0);
+      check(next == (value + expected_step > RATIO_ONE ? RATIO_ONE : value + expected_step),
+            $sformatf("ramp from %0d to %0d with step %0d", value, next, expected_step));
+      if (last >= 0)
+        check(cycle - last == expected_interval, $sformatf("rises %0d cycles apart, interval %0d", cycle - last,
+                                                           expected_interval));
+      last = cycle;
+      value = next;
+      rises++;
+    end
+  end
+  check(value == RATIO_ONE, $sformatf("ramp stopped at %0d", value));
+  $display("ramp from %0d: %0d rises of %0d every %0d cycles", emerg_ratio, rises, expected_step, expected_interval);
+  cycles(20);
+endtask
+
+task automatic test_recovery_rate();
+  begin_test();
+  force_all(150);
+  droop_settings(100, 0, 4, 8192, 49152, 50);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc();
+  ramp_case(8192, 3000, 10, 2000);
+  ramp_case(1024, 65536, 64, 2000);
+  ramp_case(60000, 0, 0, 8000);
+  ramp_case(16384, 131071, 1, 500);
+  ramp_case(30000, 777, 3, 2000);
+  for (int d = 0; d < NUM_DOMAINS; d++)
+    check(monitor_rises[d] > 0 || d > 0, $sformatf("domain %0d: no ratio rise checked", d));
+endtask
+
+// Constant software ratios: spacing, floor and the EDGES counter
+task automatic test_edge_spacing();
+  int ratios[14] = '{1024, 1025, 1500, 4095, 10000, 21845, 32768, 32769, 50000, 65535, 65536, 0, 131071, 3};
+  begin_test();
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc(0);
+  foreach (ratios[j]) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) reg_write(domain_reg(d, DREG_SW_RATIO), (ratios[j] + 997 * d) % 131072);
+    commit_and_wait();
+    cycles(3000);
+  end
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    longint unsigned value;
+    read_pair(domain_reg(d, DREG_EDGES_LO), value);
+    check(value == edges_before(d, apb_rsp_first - 3), $sformatf("domain %0d EDGES %0d, counted %0d", d, value,
+                                                                 edges_before(d, apb_rsp_first - 3)));
+    check(monitor_stretch_cycles[d] > 30000, $sformatf("domain %0d: only %0d cycles at a constant ratio", d,
+                                                       monitor_stretch_cycles[d]));
+  end
+endtask
+
+// Throttle pin during a recovery ramp and at a higher ratio
+task automatic test_throttle_during_ramp();
+  longint seen;
+  longint pin;
+  begin_test();
+  force_all(150);
+  droop_settings(100, 0, 4, 8192, 49152, 20);
+  reg_write(REG_RAMP_STEP, 2048);
+  reg_write(REG_RAMP_INTERVAL, 16);
+  reg_write(REG_THROTTLE_RATIO, 32768);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc();
+  cycles(20);
+
+  // Asserted while the ramp is below THROTTLE_RATIO: the ramp stops there
+  pulse_code(0, 50);
+  wait_ratio(0, 8192 + 3 * 2048, 400, seen);
+  throttle_level = 1'b0;
+  wait_ratio(0, 32768, 400, seen);
+  cycles(200);
+  reg_read_check(domain_reg(0, DREG_RATIO), 32768);
+  reg_read_check(REG_THROTTLE_COUNT, 1);
+  throttle_level = 1'b1;
+  wait_ratio(0, RATIO_ONE, 1000, seen);
+
+  // Asserted at the full ratio: low in cycle k gives the ceiling from k + 2 and the strobe at k + 5
+  cycles(10);
+  pin = cycle;
+  throttle_level = 1'b0;
+  expect_ratio_at(0, pin + 5, 32768);
+  cycles(30);
+  throttle_level = 1'b1;
+  cycles(5);
+
+  // An emergency during the throttle ramp restarts from the emergency ratio
+  throttle_level = 1'b0;
+  cycles(40);
+  pulse_code(0, 50);
+  wait_ratio(0, 8192, 20, seen);
+  cycles(100);
+  throttle_level = 1'b1;
+  wait_ratio(0, RATIO_ONE, 2000, seen);
+  reg_read_check(REG_THROTTLE_COUNT, 3);
+  reg_read_check(REG_STATUS, 32'(1 << ST_THROTTLE), 32'(1 << ST_THROTTLE) | 32'(1 << ST_THROTTLE_NOW));
+endtask
+
+// Every domain enters an emergency in the same cycle
+task automatic test_emergencies_all_domains();
+  longint start;
+  begin_test();
+  force_all(150);
+  droop_settings(100, 120, 2, 16384, 49152, 40);
+  for (int d = 0; d < NUM_DOMAINS; d++) reg_write(domain_reg(d, DREG_SW_RATIO), 65536 - 12000 * d);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc();
+  cycles(100);
+  for (int round = 0; round < 6; round++) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) u_sensors.forced[d*SENSORS_PER_DOMAIN+(round+d)%SENSORS_PER_DOMAIN] = 60;
+    cycles(1 + round % 3);
+    force_all(150);
+    cycles(150 + 37 * round);
+  end
+  cycles(500);
+  for (int d = 0; d < NUM_DOMAINS; d++)
+    check(monitor_skips[d] == 6, $sformatf("domain %0d: %0d forced skips, expected 6", d, monitor_skips[d]));
+  check_emergency_counts();
+endtask
+
+// A silent sensor is lost after SENSOR_TIMEOUT cycles, then cleared and masked
+task automatic test_sensor_lost_masked();
+  logic [31:0] data;
+  longint last_strobe;
+  longint seen;
+  int sensor;
+  sensor = SENSORS_PER_DOMAIN - 1;
+  begin_test();
+  force_all(150);
+  droop_settings(100, 0, 4, 16384, 49152, 20);
+  reg_write(REG_SENSOR_TIMEOUT, 40);
+  reg_write(REG_SAFE_RATIO, 20000);
+  reg_write(REG_RAMP_STEP, 8192);
+  reg_write(REG_RAMP_INTERVAL, 4);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc();
+  cycles(20);
+
+  // Last strobe in cycle t: not lost at t + 41, lost from t + 42
+  last_strobe = cycle;
+  cycles(1);
+  u_sensors.silent[sensor] = 1'b1;
+  reg_read_at(last_strobe + 41, REG_SENSOR_LOST, data);
+  check(data == 0, $sformatf("SENSOR_LOST 0x%08h one cycle early", data));
+  u_sensors.silent[sensor] = 1'b0;
+  cycles(5);
+  reg_write(REG_SENSOR_LOST, 32'hFFFF_FFFF);
+  reg_read_check(REG_SENSOR_LOST, 0);
+  cycles(100);
+  last_strobe = cycle;
+  cycles(1);
+  u_sensors.silent[sensor] = 1'b1;
+  reg_read_at(last_strobe + 42, REG_SENSOR_LOST, data);
+  check(data == 32'(1 << sensor), $sformatf("SENSOR_LOST 0x%08h at the timeout", data));
+  wait_ratio(0, 20000, 20, seen);
+  reg_read_check(domain_reg(0, DREG_STATUS), 32'(1 << DST_SENSOR_LOST), 32'hF);
+
+  // Cleared while silent, it sets again
+  reg_write(REG_SENSOR_LOST, 32'(1 << sensor));
+  cycles(3);
+  reg_read_check(REG_SENSOR_LOST, 32'(1 << sensor));
+
+  // Strobing again and cleared, the ceiling goes
+  u_sensors.silent[sensor] = 1'b0;
+  cycles(4);
+  reg_write(REG_SENSOR_LOST, 32'(1 << sensor));
+  reg_read_check(REG_SENSOR_LOST, 0);
+  wait_ratio(0, RATIO_ONE, 2000, seen);
+  reg_read_check(REG_STATUS, 32'(1 << ST_SENSOR_LOST), 32'(1 << ST_SENSOR_LOST));
+
+  // A masked sensor is never lost
+  reg_write(sensor_cfg_reg(sensor), 32'(1 << SENSOR_MASK_BIT));
+  commit_and_wait();
+  u_sensors.silent[sensor] = 1'b1;
+  cycles(200);
+  reg_read_check(REG_SENSOR_LOST, 0);
+
+  // Every sensor of domain 0 masked: no droop response, ALL_MASKED shown
+  for (int k = 0; k < SENSORS_PER_DOMAIN; k++) reg_write(sensor_cfg_reg(k), 32'(1 << SENSOR_MASK_BIT));
+  commit_and_wait();
+  reg_read_check(REG_STATUS, 32'(1 << ST_ALL_MASKED), 32'(1 << ST_ALL_MASKED));
+  reg_read_check(domain_reg(0, DREG_STATUS), 32'(1 << DST_ALL_MASKED), 32'hF);
+  pulse_code(0, 10, 20);
+  cycles(100);
+  reg_read_check(domain_reg(0, DREG_EMERG_EVENTS), 0);
+  reg_read_check(domain_reg(0, DREG_RATIO), RATIO_ONE);
+
+  // Unmasked again, the sensor's count restarts
+  u_sensors.silent[sensor] = 1'b0;
+  for (int k = 0; k < SENSORS_PER_DOMAIN; k++) reg_write(sensor_cfg_reg(k), 0);
+  commit_and_wait();
+  cycles(100);
+  reg_read_check(REG_SENSOR_LOST, 0);
+  check_emergency_counts();
+endtask
+
+// LOWEST tracks the trimmed minimum since the last read, whether or not the DPC is enabled
+task automatic test_lowest_margin();
+  logic [31:0] data;
+  longint strobe;
+  force_all(150);
+  begin_test();
+  reg_write(sensor_cfg_reg(0), 32'(-20 & 8'hFF));
+  if (SENSORS_PER_DOMAIN > 1) reg_write(sensor_cfg_reg(1), 127);
+  commit_and_wait();
+  cycles(10);
+  reg_read_check(lowest_reg(0), 130);
+  if (SENSORS_PER_DOMAIN > 1) reg_read_check(lowest_reg(1), 255);
+
+  // A code strobed in cycle t is seen by a read at t + 2, not by one at t + 1
+  align();
+  strobe = cycle;
+  fork
+    pulse_code(0, 100);
+    reg_read_at(strobe + 1, lowest_reg(0), data);
+  join
+  check(data == 130, $sformatf("LOWEST 0x%08h at t + 1", data));
+  reg_read_check(lowest_reg(0), 80);
+  reg_read_check(lowest_reg(0), 130);
+  align();
+  strobe = cycle;
+  fork
+    pulse_code(0, 90);
+    reg_read_at(strobe + 2, lowest_reg(0), data);
+  join
+  check(data == 70, $sformatf("LOWEST 0x%08h at t + 2", data));
+
+  // Clamped trims
+  pulse_code(0, 5);
+  cycles(3);
+  reg_read_check(lowest_reg(0), 0);
+  if (SENSORS_PER_DOMAIN > 1) begin
+    pulse_code(1, 200);
+    cycles(3);
+    reg_read_check(lowest_reg(1), 255);
+  end
+
+  // Silent sensor: the read after the clear finds no code
+  u_sensors.silent[0] = 1'b1;
+  cycles(3);
+  reg_read(lowest_reg(0), data);
+  reg_read_check(lowest_reg(0), 255);
+  u_sensors.silent[0] = 1'b0;
+
+  // Masked sensors are not tracked, enabled or not
+  reg_write(sensor_cfg_reg(0), 32'(1 << SENSOR_MASK_BIT));
+  enable_dpc();
+  cycles(3);
+  reg_read(lowest_reg(0), data);
+  pulse_code(0, 3);
+  cycles(3);
+  reg_read_check(lowest_reg(0), 255);
+  if (LOWEST_WRITE_REFUSED) reg_write_expect(lowest_reg(0), 0, 4'hF, 1'b1);
+endtask
+
+// Domain isolation, review case D5: domain 0 from one recorded stimulus, domain 1 busy or idle
+task automatic isolation_run(input logic busy);
+  begin_test();
+  u_sensors.set_noise(2);
+  for (int s = 0; s < NUM_SENSORS; s++) u_sensors.offset[s] = (s * 7) % 5 - 2;
+  droop_settings(132, 140, 3, 16384, 49152, 64);
+  for (int d = 0; d < NUM_DOMAINS; d++)
+    for (int e = 0; e < NUM_EVENTS; e++) reg_write(weight_reg(d, e), 10 + e);
+  reg_write(REG_WINDOW, 1024);
+  reg_write(REG_RAMP_INTERVAL, 8);
+  enable_dpc();
+  u_load.set_activity(0, 0.7);
+  for (int d = 1; d < NUM_DOMAINS; d++) u_load.set_activity(d, 0.1);
+  for (int step = 0; step < 40; step++) begin
+    if (busy) u_load.set_activity(1, step % 2 == 0 ? 1.0 : 0.05);
+    if (step % 10 == 5) u_load.set_activity(0, 0.2 + 0.1 * (step % 7));
+    cycles(500);
+  end
+endtask
+
+task automatic test_isolation_record();
+  string path;
+  if (!$value$plusargs("RECORD=%s", path)) check(0, "no +RECORD file");
+  u_sensors.record_on = 1'b1;
+  u_load.record_on = 1'b1;
+  isolation_run(1'b0);
+  write_recording(path);
+endtask
+
+task automatic isolation_replay(input logic busy);
+  string path;
+  logic [31:0] entries;
+  if (!$value$plusargs("REPLAY=%s", path)) check(0, "no +REPLAY file");
+  read_recording(path);
+  isolation_run(busy);
+  reg_read(domain_reg(1, DREG_EMERG_EVENTS), entries);
+  $display("domain 1: %0d emergency entries", entries);
+  if (busy) check(entries >= 5, $sformatf("domain 1 droop-cycled only %0d times", entries));
+  reg_read(domain_reg(0, DREG_EMERG_EVENTS), entries);
+  $display("domain 0: %0d emergency entries", entries);
+endtask
+
+task automatic test_isolation_busy();
+  isolation_replay(1'b1);
+endtask
+
+task automatic test_isolation_idle();
+  isolation_replay(1'b0);
+endtask
