@@ -369,7 +369,8 @@ Rail ``r`` owns the cycles in which the low bit of ``TIME`` equals ``r``. The ra
 starts in another cycle. A sample that arrives while its rail is busy waits in a one-deep hold register
 and starts as soon as the rail is free, still within the 40-cycle bound. A sample that arrives
 while one is held replaces it. The replaced sample produces no duty and increments the rail's
-saturating ``OVERRUN`` counter.
+saturating ``OVERRUN`` counter. A sample handed over in the cycle a held sample starts takes the
+hold and counts no overrun.
 
 Period and on-time
 ~~~~~~~~~~~~~~~~~~
@@ -389,7 +390,9 @@ rail's on-time ``t`` plus its share trim ``s`` (both with four fraction bits):
 
 * ``x = clamp(t + s, 0, 2^15 - 1)``, integer part ``w = x >> 4``, fraction ``f = x & 15``;
 * dither: with a per-phase four-bit period index ``k``, ``w`` grows by one when
-  ``bitrev4(k) < f``, so exactly ``f`` of every 16 consecutive periods are one count longer;
+  ``bitrev4(k) < f``, so exactly ``f`` of every 16 consecutive periods are one count longer.
+  ``k`` is 0 in the first period after the phase starts running and steps by one, modulo 16, at
+  every later period start;
 * skip: if ``w`` is below ``SKIP`` the period has no pulse;
 * limits: otherwise ``w = min(max(w, MIN_ON), L - MIN_OFF, 2 * (h - DEAD - 1))`` with ``h = L >> 1``, where the last
   term lets the low side turn off for the rise inside the period.
@@ -397,11 +400,18 @@ rail's on-time ``t`` plus its share trim ``s`` (both with four fraction bits):
 With ``h = L >> 1``, the high side turns on when ``c`` reaches ``h - ceil(w / 2)`` and off when ``c``
 reaches ``h + floor(w / 2)``, so a pulse is exactly ``w`` counts long. A new duty that arrives
 during a period recomputes ``w`` (with the same ``k``) and moves whichever edges are still ahead.
+When a wider pulse moves a rise whose low side has not yet turned off to a count already passed,
+the low side turns off at once and the rise follows ``DEAD`` cycles later, as long as it stays in
+the first half of the period. A fall moved to a count already passed ends the pulse at once.
 The share trim and the skip decision are taken at the period start and hold for the period. A
 duty that rises during a skipped period therefore releases no pulse before the next period start,
-and a period that started with a pulse keeps it when the duty falls below ``SKIP``.
-Each edge happens at most once per period, so a period has at most one pulse.
-Overcurrent cuts at most one pulse per period and counts at most one event per period. Each raw
+and a period that started with a pulse keeps it when the duty falls below ``SKIP``. Two cases
+decide again in mid-period. A width of 0 (possible only with ``MIN_ON = 0``) skips at once. A
+period that takes a new ``P`` decides again in its first two counts, and the period moved onto a
+new ``P`` at the boundary (see `Interleaving`_) decides again until the on-time of the new ``P``
+has reached it. Each edge happens at most once per period, so a period has at most one pulse.
+Overcurrent cuts at most one pulse per period and counts at most one event per period, and an
+overcurrent detected in the last cycle of a period acts on the next one. Each raw
 code is compared in its strobe cycle against the phase's state in that cycle.
 
 Dead time and timing limits
@@ -417,7 +427,8 @@ waits and the width is kept. The one exception is a pulse at the largest width n
 whose length differs during re-interleaving, which can come out 1 or 2 counts short so that
 ``MIN_OFF`` holds.
 
-In a skipped period the phase holds low, or off when the rail's ``DIODE_EMU`` bit is set.
+In a skipped period the phase holds low. When the rail's ``DIODE_EMU`` bit is set it is off
+instead, from the second cycle of the period.
 
 A soft start that ramps up must not discharge an output that is already charged, so it turns no low
 side on while that charge is there. A period is a soft-start period when its rail is rising (see
@@ -441,7 +452,9 @@ its start is against its offset, ``d`` counts taken in ``[-P/2, P/2)``. A late p
 shortens that period by ``d`` and an early one lengthens it by ``-d``, limited to ``P >> 2``
 either way. For example, with ``P = 600`` a start exactly 300 counts late counts as 300 early and
 gives a 750-count period. A phase is therefore aligned again at most two periods after ``N``
-changes, with one pulse in every period.
+changes, with one pulse in every period. The offsets follow a change of ``N`` 5 cycles late, so
+a phase whose period starts within 5 cycles of the change still measures against its old offset
+and begins to move one period later.
 
 A change of ``P`` committed at a boundary does not end any phase's period early. A phase that is
 inside a period with the old ``P`` at the boundary finishes that period with the old length and
@@ -466,6 +479,10 @@ Priority    Condition                                 Outputs
 ==========  ========================================  ==========================================
 
 The crowbar never raises a stage enable.
+
+A phase pulses only in periods that started while its rail was in soft start or run with
+protection normal. When a rail leaves a fault with its phases still running, their first pulses
+therefore come in the next period, and no pulse starts cut short.
 
 Rail sequencing
 ---------------
@@ -625,7 +642,8 @@ Fast add
 ~~~~~~~~
 
 The compensator reports the error ``e`` of every sample it takes (step 1 of `Compensator
-arithmetic`_, before normalization) in cycle ``h + 1``, one cycle after the hand-over cycle
+arithmetic`_, before normalization), a sample later replaced in the hold included, in cycle
+``h + 1``, one cycle after the hand-over cycle
 ``h``. In cycle ``h + 1`` the rail requests a fast add when ``AUTO`` is set, the rail is in run,
 protection is normal, ``FAST_LEVEL`` is not 0 and ``e > FAST_LEVEL`` (signed compare). The
 request is merged into the update of cycle ``h + 2`` if ``AUTO`` is still set, the rail is still
@@ -688,6 +706,12 @@ value and the period is marked clipped. A phase's average restarts from zero whe
 driving again after being off or isolated. The rail current is the sum of the latest averages of
 the rail's active and shedding phases, taken at each boundary, because a shedding phase still
 carries current until its last period ends.
+
+A period counts when its phase is waking, active or shedding in the cycle of its falling edge,
+or of its phase start for a skipped period. A period is dropped when its phase is isolated before
+the peak capture arrives, but a shed phase still reports its last period after it has gone off.
+When a newer period ends while an older one still waits for its peak (only a silent ADC can do
+this), the older one is dropped.
 
 A capture is strictly before or after its edge: a sample taken in the cycle of the edge itself
 counts as neither valley nor peak.
@@ -792,7 +816,11 @@ raises the timeout once. In the crowbar the rail's phases that have their enable
 low until a sample at or below ``OV_RELEASE`` arrives, and then they go off.
 
 A request issued in cycle ``R`` (``o_vadc_start`` high) that no strobe answers in cycles
-``R + 1`` to ``R + VADC_TIMEOUT`` raises the timeout in cycle ``R + VADC_TIMEOUT + 1``. A timeout
+``R + 1`` to ``R + VADC_TIMEOUT`` raises the timeout in cycle ``R + VADC_TIMEOUT + 1``. This
+holds while at most two requests are outstanding, that is, while the ADC answers within two
+sample spacings (50 cycles at the closest grid). A third outstanding request starts its count
+only when a strobe answers the oldest one, so its timeout can come late but is never lost.
+A timeout
 raised while the rail is already in the crowbar ends the crowbar exactly as it would end run.
 The phases go off, a voltage ADC timeout record is logged after the OV record, ``FAULT_STATUS``
 shows the timeout code and the rail fault interrupt is raised. The rail then takes the timeout's
@@ -809,7 +837,8 @@ rail fault. When the timeout meets another request in the same cycle, the outcom
 * An OV sample and a timeout in the same cycle of run are both logged and the crowbar starts, as
   for OV meeting any other rail fault.
 
-A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles and
+A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles (one cycle
+when ``HICCUP_TIME`` is 0) and
 restarts with a soft start, or latches off when ``LATCH_MODE`` is set. Restarts count as
 consecutive until the rail has run in run state (not soft start) with normal protection for
 ``HICCUP_TIME * 1024`` cycles, or
@@ -825,6 +854,12 @@ the new window (the higher OV and the lower UV of the effective and new codes). 
 new window once the slew has ended and a sample lies inside the new window (samples in the commit
 cycle and the cycle after it are not used for this). ``WINDOW`` shows the
 effective codes.
+
+For example, a rail runs at target 1800 with OV 1900 and UV 1700, and software commits target
+1500 with OV 1600 and UV 1400. From the commit the window is 1400 to 1900, and a sample of 1650
+during the slew changes nothing. Once the slewed target has reached 1500, the first sample
+between 1400 and 1600 sets the window to 1400 to 1600, and from then on a sample of 1601 trips
+OV.
 
 Fault log
 ~~~~~~~~~
@@ -843,8 +878,8 @@ are logged. A record reaches the head 3 cycles after its event at the earliest, 
 follows per cycle.
 
 A record is ``{valid, code[3:0], rail, phase[3:0], stamp[15:0]}`` at bits 31, 27:24, 20, 19:16
-and 15:0. The stamp is bits 25:10 of a free-running cycle counter at the time the record is
-written. Reading ``FAULT_LOG`` returns the head with ``valid`` set and removes it, or returns zero
+and 15:0. The stamp is bits 25:10 of ``TIME`` at the time the record is written. Reading
+``FAULT_LOG`` returns the head with ``valid`` set and removes it, or returns zero
 when the log is empty.
 
 Interrupt
@@ -904,7 +939,7 @@ A refused access completes with ``o_pslverr`` high and changes nothing.
 * Coefficient write to the active bank, to a bank still in use, or to either bank while a swap is
   pending.
 * ``PHASE_ASSIGN`` or ``PHASE_RAIL`` write that would move a phase to or from a rail that is not
-  off.
+  off. A ``PHASE_RAIL`` change of a phase that is not assigned moves nothing and is accepted.
 * ``CTRL`` write that sets ``EN`` (from 0) on a rail with no healthy assigned phase.
 
 Register map

@@ -1,32 +1,28 @@
 Neckar-VR verification
 ======================
 
-Every expected value comes from the interface specification, from the Python reference model
-(written from the specification without the RTL) or from an independent calculation in a
-testbench. The top-level testbench closes the loop through a behavioral plant and runs both
-builds. Unit testbenches exist only for nvr_comp and nvr_dpwm. Proofs in ``dv/formal`` cover the
-properties that simulation misses most easily, and the mutant table checks that the tests catch
-deliberate one-line faults. The figures measured by these runs are in the README under Measured
-results.
+We verify Neckar-VR with a closed-loop top-level testbench on both builds, a transaction-level
+Python reference model written from the interface specification without the RTL, unit
+testbenches for nvr_comp and nvr_dpwm, SymbiYosys proofs and a table of deliberate one-line
+faults. No expected value comes from the design. The README gives the measured figures under
+Measured results.
 
 Top-level testbench
 -------------------
 
-The top-level testbench (``dv/tb/nvr_tb.sv``) puts ``nvr_top`` between a behavioral buck plant
-and the models of its ADCs and power stages, so every test closes the real loop: the voltage ADC
-samples the plant, the controller computes a duty, the PWM outputs switch the stages, and the
-inductor currents charge the output capacitor. One binary is built per build (large or small) and
-a test is picked at run time with ``+TEST=<name>``. Every test is self-checking, runs from a fixed
-seed with the design's assertions on, and ends with ``TEST <name> PASSED`` or ``FAILED``.
+``dv/tb/nvr_tb.sv`` puts ``nvr_top`` between a behavioral buck plant and models of its ADCs and
+power stages, so every test closes the real loop. One binary is built per build, and a test is
+picked at run time with ``+TEST=<name>``. Every test checks itself, runs from a fixed seed with
+the design's assertions on, and ends with ``TEST <name> PASSED`` or ``FAILED``.
 
 Plant and models
 ~~~~~~~~~~~~~~~~
 
 The plant is ``real`` arithmetic stepped once per clock on the falling edge, so the ADC models
-always sample a settled value on the rising edge. Each phase is an inductor with its DCR and the
-on-resistance of its stage. When the stage is off, or its enable is low, current flows through the
-body diode until it reaches zero. Each rail is one output capacitor with its ESR and an electronic
-load that can step, ramp and release. All values live in ``dv/tb/nvr_tb_pkg.sv``:
+always sample a settled value. Each phase is an inductor with its DCR and the on-resistance of its
+stage, and when the stage is off, or its enable is low, current flows through the body diode until
+it reaches zero. Each rail is one output capacitor with its ESR and an electronic load that can
+step, ramp and release. The values are in ``dv/tb/nvr_tb_pkg.sv``:
 
 ==========================  ==================  ============================================
 Quantity                    Value               Note
@@ -48,30 +44,26 @@ We spread the stage on-resistance as well as the DCR. With a 1 mOhm stage and a 
 10% DCR spread alone moves the phase currents by only about 2% of rating, so a sharing test would
 pass with sharing switched off.
 
-The voltage ADC answers every ``o_vadc_start`` after its latency, or a test can take it over and
-answer with recorded or out-of-range codes. The hand-over (``take_vadc``, also called by
-``answer_codes``) waits until no conversion is in flight, because the ADC model drops a conversion
-that falls due after the hand-over and its request would then time out. Each current ADC runs
-free with its own interval (up to 16 cycles, phases may differ), conversion latency and zero
-offset. A test can force a code, silence an ADC, raise a stage fault flag, kill a stage (it stops
-switching) or short its high side. The output capacitor can be pre-charged to any voltage before a
-rail is enabled.
+The voltage ADC answers every ``o_vadc_start`` after its latency, or a test takes it over and
+answers with recorded or out-of-range codes. The hand-over (``take_vadc``, also called by
+``answer_codes``) waits until no conversion is in flight, because the ADC model drops a
+conversion that falls due after the hand-over and its request would then time out. Each current
+ADC runs free with its own interval (up to 16 cycles), latency and zero offset. A test can force a
+code, silence an ADC, raise a stage fault flag, kill a stage, short its high side, or pre-charge
+the output capacitor.
 
-The coefficients come from ``dv/tests/cases``. A test's rail set-up picks the file for the
-rail's sample count ``S`` (its assigned phases in the map the testbench wrote) and the switching
-frequency nearest to its ``P``, with 400 kHz, 1 MHz and 2 MHz as the choices. A rail of the
-default large-build split at ``P`` = 600 gets ``coef_s6_1m.txt``, for example. Each rail keeps
-its own set, and ``write_bank`` writes that set. Where the file is missing the run prints a note
-and the rail uses ``coef_default.txt``. The set is chosen at set-up only, so a test that changes
-``P`` later keeps the set of the first period.
+Each rail's set-up writes the coefficient file of ``dv/tests/cases`` for its sample count ``S``
+and the switching frequency nearest its ``P`` (400 kHz, 1 MHz or 2 MHz). A rail of the default
+large-build split at ``P = 600`` gets ``coef_s6_1m.txt``, for example. A missing file falls back to
+``coef_default.txt`` with a note. The set is chosen at set-up only, so a test that changes ``P``
+later keeps its first set.
 
 Monitors
 ~~~~~~~~
 
 The monitors look only at the ports, the plant and a mirror of the registers the test wrote. No
-net inside the design gives them an expected value or an exemption, so a wrong isolation or a
-wrong fault state in the design cannot silence a check. They keep the checks that hold in every
-mode:
+net inside the design gives them an expected value or an exemption, so a wrong isolation or fault
+state in the design cannot silence a check.
 
 =====================  ========================================================================
 Monitor                Checks
@@ -99,54 +91,39 @@ plant                  low side never driven across a shorted high side
 APB driver             exactly one wait state on every transfer
 =====================  ========================================================================
 
-The checks that need an exemption are made by the model from its own predictions: exactly
-``DEAD`` in normal modulation, ``MIN_ON`` and ``MIN_OFF``, the pulse width against the duty and
-the on-time, and a duty for every sample the rail should take. Every test that used to rely on
-them in the testbench runs with the model.
+The checks that need an exemption (exact ``DEAD``, ``MIN_ON``, ``MIN_OFF``, the width against the
+duty, and a duty for every sample) are made by the model from its own predictions. A commit of a
+running rail moves at a boundary that the mirror does not see exactly, so the mirror keeps the
+requested copy beside the active one until a ``STATUS`` read shows the commit done, and in between
+the monitors take the smaller period and dead time of the two. Tests time their stimulus from the
+port grid: the first ``o_vadc_start`` after ``EN`` belongs to master count 0, and so does every
+``S``-th request after it.
 
-A commit of a rail that is on moves at a boundary that the mirror does not see exactly. The mirror
-keeps the requested copy beside the active one until a ``STATUS`` read shows the commit done, and
-in between the monitors take the smaller period and dead time of the two. The period boundaries
-that tests use to time their stimulus come from the port grid: the first ``o_vadc_start`` after
-``EN`` belongs to master count 0, and so does every ``S``-th request after it.
-
-Most tests bring a rail up with a soft start of about 60,000 cycles (``SLEW`` 1748) and UV at
-1300 codes, and wait 40,000 cycles (150,000 in the small build) before they open a tight window.
-The wait starts once the rail is in run and prints the cycle, counted from there, from which the
-output stayed within 1% of the target. It stays a fixed wait. With
-the sets chosen by ``S`` the large-build tests at 1 MHz printed 11,000 to 18,000 cycles with six
-phases and 27,000 to 32,000 with twelve, and the small build 36,000 to 54,000. At 400 kHz with
-twelve phases the output still does not get there within 40,000 cycles, but it is within UV
-when the rail enters run (see `Default coefficients`_).
+Most tests bring a rail up with a soft start of about 60,000 cycles (``SLEW`` 1748) and UV at 1300
+codes, and then wait a fixed 40,000 cycles (150,000 in the small build) before they open a tight
+window. The wait prints the cycle from which the output stayed within 1% of the target. With the
+sets chosen by ``S``, the large build at 1 MHz printed 11,000 to 18,000 cycles with six phases
+and 27,000 to 32,000 with twelve, and the small build 36,000 to 54,000. At 400 kHz with twelve
+phases the output does not get there within 40,000 cycles, but it is within UV when the rail
+enters run (see `Default coefficients`_).
 
 After a load step, and after the soft start of the pre-bias, shedding and phase-add tests, a
-settling check waits until the plant output has stayed within 1% of the target for 6,000
-cycles. It fails when that takes more than 60,000 cycles (100 us), and it prints the time taken.
-
-Trace and model
-~~~~~~~~~~~~~~~
-
-Every run writes a text trace for the reference model, one event per line, with the cycle counted
-from the first cycle after reset is released (the count restarts after a reset in mid-test). A
-test runs on for 100 cycles after its last step so the model sees most duties in flight. The
-events are APB writes and reads, voltage strobes, trimmed samples with the slewed target, rail
-currents, duties, commits, rail state and phase count changes, PWM and stage fault changes, and
-resets. The runner passes the trace of each test that asks for it to ``dv/model/compare.py``,
-which predicts every duty bit-exactly and checks pulses, faults and counts at transaction level.
-The trimmed samples, slewed targets, rail currents, commits, rail states and counts are taken from
-nets inside ``nvr_top``. They go to the trace only, and no testbench check uses them.
+settling check waits until the output has stayed within 1% of the target for 6,000 cycles. It
+fails after 60,000 cycles (100 us) and prints the time taken.
 
 Running the tests
 ~~~~~~~~~~~~~~~~~
 
-``dv/run_top.py <build folder> [--build small|large] [pattern ...]`` builds the testbench once per
-build with Verilator, runs the selected tests in parallel, compares traces with the model and
-prints ``N passed, N failed``. The list of tests is kept in the runner. Both builds compile at
-once, and the runs of a build start as soon as it ends, longest first by the run times that the
-last call left in ``times.txt`` in the build folder.
+``dv/run_top.py <build folder> [--build small|large] [pattern ...]`` builds both testbenches at
+once with Verilator, starts the runs of a build as soon as it is built, longest first by the times
+the last call left in ``times.txt``, compares traces with the model and prints
+``N passed, N failed``. The list of tests is the ``TESTS`` table of the runner. A test in that
+table can be marked as a known issue with a one-line reason (``known="..."``). It still runs,
+is reported as ``KNOWN-FAIL`` and does not fail the run, and when it passes the summary names it
+as a known issue that may be lifted.
 
-Tests
-~~~~~
+Directed tests
+~~~~~~~~~~~~~~
 
 ======================================  ==============================================================
 Test                                    Checks
@@ -192,161 +169,139 @@ fault_log_burst                         all stage faults in one cycle and both r
 Random, protection and mode-change tests
 ----------------------------------------
 
-These top-level tests run in the same testbench as the directed ones and are listed in the
-``TESTS`` table of ``dv/run_top.py``. Random tests take their seed from ``+SEED`` and draw with
-``$urandom``, so every run of a seed repeats exactly. Each test checks itself against the
-interface specification, and where the runner marks it with the model, the trace is also
-replayed through the reference model, which checks every duty bit for bit and every register
-read and ``PSLVERR`` it can predict.
+Random tests take their seed from ``+SEED`` and draw with ``$urandom``, so every run of a seed
+repeats exactly. Where the runner marks a test with the model, its trace is also replayed through
+the model, which checks every duty and every register read and ``PSLVERR`` it can predict.
 
-=================================  ============  ================================================================
-Test                               Builds        What it checks
-=================================  ============  ================================================================
-random_registers_seed1 to _seed4   large, small  1,500 random accesses with every rail off and 1,500 with rail 0
-                                                 running: every register block, random byte strobes, unmapped and
-                                                 unaligned addresses, read-only writes, commits, coefficient
-                                                 writes to both banks, and map writes that do or do not move a
-                                                 phase of the running rail. ``PSLVERR`` and read data are checked
-                                                 against the register map and the model.
-random_loads_seed1 to _seed4       large, small  Ten random load steps and ramps per rail of up to 30 A between
-                                                 5 and 65 A, with the window, latency, pulse and width monitors on
-                                                 for every phase, duties checked by the model.
-overcurrent_cycle_by_cycle         large         An overcurrent past the blanking time ends the pulse early, one
-                                                 in the off-time holds the rise for that period only. Each adds
-                                                 one to ``OC_COUNT``, the next period is normal, nothing is
-                                                 isolated or logged. A long overcurrent counts once per period.
-vadc_timeout_hiccup                large         A silent voltage ADC faults the rail, and ``o_irq`` rises
-                                                 ``VADC_TIMEOUT + 1`` to ``VADC_TIMEOUT + 40`` cycles after the
-                                                 oldest unanswered request at the port. Hiccup restarts time out again, and with
-                                                 ``RETRY_LIMIT`` 2 the third restart latches with a retry-limit
-                                                 record and a new rail fault interrupt. ``FAULT_CLEAR`` restarts
-                                                 the rail and clears the restart count.
-vadc_timeout_latch                 large         With ``LATCH_MODE`` the timeout latches at once with one record
-                                                 and no restart, a clear with the ADC still silent latches again,
-                                                 and a clear with it answering brings the rail back to run.
-hiccup_restart_recovers            large, small  One OV sample at 20 A, crowbar, release and a hiccup of 4,096
-                                                 cycles, with ``VIN_GAIN`` set for the plant's 12 V. The restart
-                                                 into the still charged output must reach run without a second
-                                                 fault and stay within 1500 to 1700 codes for 40,000 cycles, with
-                                                 the OV as the only record.
-hiccup_restart_recovers_120a       large, small  The same at 120 A, with the same checks.
-iadc_timeout_hiccup, _latch        large         A silent current ADC isolates its phase with cause 3, a clear is
-                                                 ignored while the ADC is silent and accepted after. All phases
-                                                 silent give no phase left, then a latch by retry limit (hiccup)
-                                                 or at once (latch-off). Records, counts and recovery are checked.
-irq_events                         large, small  Every interrupt bit is set by its own event (rail fault, phase
-                                                 isolated, log record, log overflow, commit, slew and swap done,
-                                                 overrun). Mask and W1C move ``o_irq`` exactly one cycle later,
-                                                 W1C counts only strobed bytes, and a full log keeps its oldest 16
-                                                 records, drains the pending ones and sets ``OVERFLOW``.
-irq_clear_meets_event              large, small  A W1C of commit done is swept over 17 cycles around the boundary
-                                                 that completes the commit. The bit always reaches ``o_irq``, so a
-                                                 clear in the cycle of the event never wins.
-telemetry                          large, small  ``TELEM_V`` equals the exponential average of the trimmed samples
-                                                 bit for bit, with a voltage trim and a shift of 3, and the model
-                                                 checks ``TELEM_I``. They match the plant within 4 codes and 3%
-                                                 plus 1 A, ``CURRENT`` of each phase within 1 A, and the active,
-                                                 assigned and healthy counts follow the map.
-droop_and_boost                    large         With a load line of 4096 (0.5 mOhm) the output settles at the
-                                                 target less the droop of the plant current within 6 codes at
-                                                 10, 60 and 25 A, boost acts on the steps, duties are bit-exact.
-temperature_weighting              large         Weights of 1.0 and 1.25 on alternate phases. After 200 periods
-                                                 every weighted phase current is within 3% of rating of the mean,
-                                                 and the output stays in its window.
-iadc_clipped_averages_held         large         Current captures forced to 0 and to 1023 on every phase of the
-                                                 rail. ``CURRENT`` holds its last unclipped value over eight
-                                                 periods, follows the plant again after, and with dead-phase
-                                                 detection on nothing is isolated or logged.
-shed_and_phase_loss_four           small         Automatic add and shed on four phases follows the levels (4, 1
-                                                 and 3 phases). A stage fault isolates its phase within two
-                                                 periods, the rest are re-interleaved within four, and the add
-                                                 level brings in the spare phase.
-freq_change_one_pulse_per_period   large, small  ``P`` commits 600 to 660 and back, 660 to 1500, and 1500 to 300
-                                                 and back twice, at N of 4 and 12. No period has two pulses, and
-                                                 from three long periods after each commit the rising edges of
-                                                 every phase are ``3P/4`` to ``5P/4`` apart, so none is skipped.
-                                                 The model checks the periods around each commit.
-reset_mid_hiccup_and_commit        large, small  Reset in mid-hiccup, mid-crowbar and mid-commit, each with a read
-                                                 or write in the first cycle after reset. The rail never restarts
-                                                 by itself, the log, counters and commit are cleared, and the
-                                                 shadow write in the first cycle is kept.
-prebias_start_30, _90              large, small  The output is pre-charged to 30% and 90% of 0.8 V with no load.
-                                                 Soft start takes the time the slew needs from the pre-charge
-                                                 (within 1,000 cycles), drives no low side, lets the output fall
-                                                 by at most 20 codes (10 mV) and trips nothing. The rail then
-                                                 settles and takes a step to 25% of the rating.
-prebias_above_target               large, small  A pre-charge of 1700 codes, between the target and OV, without
-                                                 load: no crowbar, run after the time the slew down needs, and
-                                                 the output pulled to the target (a ramp down sinks).
-prebias_above_ov                   large, small  A pre-charge of 1840 codes trips OV on the first sample. After
-                                                 the crowbar and the hiccup the restart reaches run, with the OV
-                                                 as the only record.
-prebias_hiccup_restart             large, small  One OV sample on a running rail without load, with the crowbar
-                                                 held to a release code of 1560. The restart into the charged
-                                                 output drives no low side, falls by at most 20 codes and reaches
-                                                 run without a second fault.
-iadc_clip_recovery                 large, small  Every phase of the rail clipped at 0 and at 1023 for six periods,
-                                                 then released in one cycle and phase by phase over 200 cycles (a
-                                                 third of the period). Averages hold while clipped and follow the
-                                                 plant after, and nothing is isolated or logged.
-ov_crowbar_vadc_silent_hiccup,     large, small  One OV sample, then the voltage ADC stops answering. The crowbar
-_latch                                           ends at the ADC timeout of the next request, the phases go off,
-                                                 ``FAULT_STATUS`` shows the timeout, the log holds OV and then the
-                                                 timeout, and the rail fault interrupt is set. The rail restarts
-                                                 by itself in hiccup, and only after a fault clear with
-                                                 ``LATCH_MODE``.
-shed_then_full_load_400k, _2m      large, small  With every phase of the build on the rail, 25% of the rating
-                                                 sheds to ``PHASE_MIN`` (3 of 12, 1 of 4). For the step ``DMAX``
-                                                 is raised to 50% (32768) and boost is on with ``SHIFT`` 6 and
-                                                 ``THR`` 100 codes at 400 kHz or 40 at 2 MHz. A step to the full
-                                                 rating (40 A per phase) with ``FAST_LEVEL`` at 16 codes keeps the
-                                                 output inside 1300 to 1800 codes, settles within 1%, and ends
-                                                 with every phase active and no fault record. The lowest and
-                                                 highest output after the step, up to any rail fault, are
-                                                 printed. The 400 kHz test on the large build is a known failure
-                                                 with its reason in ``dv/run_top.py``.
-fast_add_and_hold                  large, small  A single sample 60 codes below the target adds nothing with
-                                                 ``FAST_LEVEL`` 0. With ``FAST_LEVEL`` 40 it adds every healthy
-                                                 unused phase up to ``PHASE_MAX`` in one cycle, 5 to 12 cycles
-                                                 after its strobe. At light load the first shed comes after
-                                                 ``FAST_HOLD`` (20) boundaries and within 5 more.
-sized_add                          large, small  After shedding, a step to 200 A (100 A in the small build) adds
-                                                 the phases the current calls for (5 of 12, 3 of 4) in one update
-                                                 once the debounce is met, and the output settles within 1%.
-uv_count_consecutive               small         With ``UV_COUNT`` 4 a dip of three answered samples below UV is
-                                                 no fault and a dip of four faults the rail into hiccup.
-window_narrow_after_commit         small         A narrower OV is committed with the target unchanged. A sample
-                                                 inside the new window handed over in the cycle after the
-                                                 commit does not narrow the window, so a later sample between
-                                                 the new and the old OV code trips nothing. Once plant samples
-                                                 have narrowed it, ``WINDOW`` reads the new code and the same
-                                                 sample crowbars.
-=================================  ============  ================================================================
+=====================================  ============  ================================================================
+Test                                   Builds        What it checks
+=====================================  ============  ================================================================
+random_registers_seed1 to _seed4       large, small  1,500 random accesses with every rail off and 1,500 with rail 0
+                                                     running, over every register block, with random byte strobes,
+                                                     unmapped and unaligned addresses, read-only writes, commits,
+                                                     coefficient writes to both banks, and map writes that do or do
+                                                     not move a phase of the running rail. PSLVERR and read data are
+                                                     checked against the register map and the model.
+random_loads_seed1 to _seed4           large, small  Ten random load steps and ramps per rail of up to 30 A between 5
+                                                     and 65 A, with the window, latency, pulse and width monitors on
+                                                     for every phase and duties checked by the model.
+overcurrent_cycle_by_cycle             large         An overcurrent past blanking ends the pulse early, and one in
+                                                     the off-time holds the rise for that period only. Each adds one
+                                                     to ``OC_COUNT``, the next period is normal, and nothing is
+                                                     isolated or logged. A long overcurrent counts once per period.
+vadc_timeout_hiccup                    large         A silent voltage ADC faults the rail, and ``o_irq`` rises
+                                                     ``VADC_TIMEOUT + 1`` to ``VADC_TIMEOUT + 40`` cycles after the
+                                                     oldest unanswered request. Restarts time out again, and with
+                                                     ``RETRY_LIMIT`` 2 the third latches with a retry-limit record
+                                                     and a new interrupt. ``FAULT_CLEAR`` restarts the rail and
+                                                     clears the count.
+vadc_timeout_latch                     large         With ``LATCH_MODE`` the timeout latches at once with one record,
+                                                     a clear with the ADC still silent latches again, and a clear
+                                                     with it answering brings the rail back to run.
+hiccup_restart_recovers                large, small  One OV sample at 20 A, crowbar, release and a hiccup of 4,096
+                                                     cycles, with ``VIN_GAIN`` for 12 V. The restart into the charged
+                                                     output reaches run without a second fault and stays within 1500
+                                                     to 1700 codes for 40,000 cycles, with the OV as the only record.
+hiccup_restart_recovers_120a           large, small  The same at 120 A.
+iadc_timeout_hiccup, _latch            large         A silent current ADC isolates its phase with cause 3, and a
+                                                     clear is ignored while the ADC is silent and accepted after. All
+                                                     phases silent give no phase left, then a latch by retry limit
+                                                     (hiccup) or at once (latch-off). Records, counts and recovery
+                                                     are checked.
+irq_events                             large, small  Every interrupt bit is set by its own event. Mask and W1C move
+                                                     ``o_irq`` exactly one cycle later, W1C counts only strobed
+                                                     bytes, and a full log keeps its oldest 16 records, drains the
+                                                     pending ones and sets ``OVERFLOW``.
+irq_clear_meets_event                  large, small  A W1C of commit done swept over 17 cycles around the boundary
+                                                     that completes the commit never wins over the event.
+telemetry                              large, small  ``TELEM_V`` equals the exponential average of the trimmed
+                                                     samples bit for bit (voltage trim, shift 3), and the model
+                                                     checks ``TELEM_I``. Both match the plant within 4 codes and 3%
+                                                     plus 1 A, ``CURRENT`` within 1 A, and the counts follow the map.
+droop_and_boost                        large         With a load line of 4096 (0.5 mOhm) the output settles at the
+                                                     target less the plant's droop within 6 codes at 10, 60 and 25 A,
+                                                     and boost acts on the steps, with bit-exact duties.
+temperature_weighting                  large         Weights of 1.0 and 1.25 on alternate phases. After 200 periods
+                                                     every weighted current is within 3% of rating of the mean,
+                                                     inside the window.
+iadc_clipped_averages_held             large         Captures forced to 0 and to 1023 on every phase. ``CURRENT``
+                                                     holds its last unclipped value over eight periods and follows
+                                                     the plant after, and dead-phase detection isolates nothing.
+shed_and_phase_loss_four               small         Add and shed on four phases follow the levels (4, 1 and 3
+                                                     phases). A stage fault isolates its phase within two periods,
+                                                     the rest are re-interleaved within four, and the add level
+                                                     brings in the spare.
+freq_change_one_pulse_per_period       large, small  ``P`` commits 600 to 660 and back, 660 to 1500, and 1500 to 300
+                                                     and back twice, at N of 4 and 12. No period has two pulses, and
+                                                     from three long periods after each commit the rising edges of
+                                                     every phase are ``3P/4`` to ``5P/4`` apart. The model checks the
+                                                     periods around each commit.
+reset_mid_hiccup_and_commit            large, small  Reset in mid-hiccup, mid-crowbar and mid-commit, each with an
+                                                     access in the first cycle after. The rail never restarts by
+                                                     itself, log, counters and commit are cleared, and the shadow
+                                                     write of the first cycle is kept.
+prebias_start_30, _90                  large, small  Pre-charge to 30% and 90% of 0.8 V without load. Soft start
+                                                     takes the slew time from the pre-charge (within 1,000 cycles),
+                                                     drives no low side, lets the output fall by at most 20 codes and
+                                                     trips nothing, then takes a step to 25% of rating.
+prebias_above_target                   large, small  A pre-charge of 1700 codes without load gives no crowbar, run
+                                                     after the slew down, and the output pulled to the target.
+prebias_above_ov                       large, small  A pre-charge of 1840 codes trips OV on the first sample, and
+                                                     after the hiccup the restart reaches run with the OV as the only
+                                                     record.
+prebias_hiccup_restart                 large, small  One OV sample without load, crowbar held to a release code of
+                                                     1560. The restart drives no low side, falls by at most 20 codes
+                                                     and reaches run without a second fault.
+iadc_clip_recovery                     large, small  Every phase clipped at 0 and at 1023 for six periods, then
+                                                     released in one cycle and phase by phase over 200 cycles.
+                                                     Averages hold and then follow the plant, and nothing is isolated
+                                                     or logged.
+ov_crowbar_vadc_silent_hiccup, _latch  large, small  One OV sample, then a silent voltage ADC. The crowbar ends at
+                                                     the timeout of the next request, ``FAULT_STATUS`` shows the
+                                                     timeout, the log holds OV and then the timeout, and the
+                                                     interrupt is set. The rail restarts by itself in hiccup, and
+                                                     only after a fault clear with ``LATCH_MODE``.
+shed_then_full_load_400k, _2m          large, small  With every phase on the rail, 25% of rating sheds to
+                                                     ``PHASE_MIN`` (3 of 12, 1 of 4). With ``DMAX`` at 32768, boost
+                                                     (``SHIFT`` 6, ``THR`` 100 codes at 400 kHz, 40 at 2 MHz) and
+                                                     ``FAST_LEVEL`` 16, a step to full rating keeps the output within
+                                                     1300 to 1800 codes, settles within 1%, and ends with every phase
+                                                     active and no fault record. The extremes after the step are
+                                                     printed. The 400 kHz test on the large build is a known failure
+                                                     with its reason in ``dv/run_top.py``.
+fast_add_and_hold                      large, small  A sample 60 codes below the target adds nothing with
+                                                     ``FAST_LEVEL`` 0. With 40 it adds every healthy unused phase up
+                                                     to ``PHASE_MAX`` in one cycle, 5 to 12 cycles after its strobe,
+                                                     and at light load the first shed comes after ``FAST_HOLD`` (20)
+                                                     boundaries and within 5 more.
+sized_add                              large, small  After shedding, a step to 200 A (100 A in the small build) adds
+                                                     the phases the current calls for (5 of 12, 3 of 4) in one update
+                                                     after the debounce, and the output settles within 1%.
+uv_count_consecutive                   small         With ``UV_COUNT`` 4, three answered samples below UV are no
+                                                     fault and four fault the rail into hiccup.
+window_narrow_after_commit             small         A narrower OV is committed with the target unchanged. A sample
+                                                     inside the new window handed over in the cycle after the commit
+                                                     does not narrow the window, so a later sample between the new
+                                                     and old OV trips nothing. Once plant samples have narrowed it,
+                                                     ``WINDOW`` reads the new code and the same sample crowbars.
+=====================================  ============  ================================================================
 
 The add and shed monitor runs in every test that adds or sheds phases: ``shedding_ramp``,
 ``shed_during_slew``, ``shed_and_isolate_same_cycle``, ``last_phase_fault_replaced``,
-``rail_isolation_busy`` (rail 1 while it adds and sheds), ``shed_and_phase_loss_four``,
-``shed_12_to_3_then_load_step``, ``shed_then_full_load_400k``, ``shed_then_full_load_2m``,
-``fast_add_and_hold`` and ``sized_add``.
-
-Both rails faulting in the same cycle and all twelve stage faults in one cycle are covered by
-``fault_log_burst``.
-
-A test can be marked as a known issue in the ``TESTS`` table with a one-line reason
-(``known="..."``). It still runs and is reported as ``KNOWN-FAIL`` with its reason, and it does
-not fail the run. When a marked test passes it is reported as ``PASS``, and the summary line
-names it as a known issue that may be lifted.
+``rail_isolation_busy``, ``shed_and_phase_loss_four``, ``shed_12_to_3_then_load_step``,
+``shed_then_full_load_400k``, ``shed_then_full_load_2m``, ``fast_add_and_hold`` and
+``sized_add``. Both rails faulting in the same cycle and all twelve stage faults in one cycle are
+covered by ``fault_log_burst``.
 
 Soft-start preset tests
 -----------------------
 
 These tests in ``dv/tests/nvr_tests_preset.svh`` start rail 0 with the preset of the interface
-specification (Soft-start preset), all phases of the build on the rail. ``VIN_GAIN`` is
-``round(134217.728 / Vin)``, so the plant's 12 V gives 11185. The testbench records the first
-voltage sample and the first duty after ``EN`` and computes ``d0`` from that sample, the active
-``FEEDFORWARD`` and ``DUTY_LIMIT``. With droop and boost off the first error is zero, so the first
-duty must equal ``d0``. The model replays the trace of every test but
+specification (Soft-start preset), all phases of the build on the rail. ``VIN_GAIN`` is 11185 for the plant's 12 V. The testbench computes
+``d0`` from the first voltage sample, the active ``FEEDFORWARD`` and ``DUTY_LIMIT``, and with droop
+and boost off the first duty must equal it. The model replays every test but
 ``preset_gain_volts_bit_exact``, which compares the traces of two others.
+``hiccup_restart_recovers`` and ``hiccup_restart_recovers_120a`` also run with the preset on.
 
 =================================  ============  ================================================================
 Test                               Builds        What it checks
@@ -382,9 +337,6 @@ preset_commit_at_first_sample      large, small  A ``FEEDFORWARD`` commit at the
                                                  sides are seen, and the next soft start takes the new value.
 =================================  ============  ================================================================
 
-``hiccup_restart_recovers`` and ``hiccup_restart_recovers_120a`` (see `Random, protection and
-mode-change tests`_) also run with the preset on.
-
 Design-review tests
 -------------------
 
@@ -410,21 +362,20 @@ dead_phase_points_of_period        a dead phase at four points of the period at 
 Reference model
 ---------------
 
-The reference model (``dv/model/nvr_model.py``) is a transaction-level Python model of both
-builds, written from the interface specification alone. The top-level testbench writes a trace of
-what it sees at the ports, and ``compare.py`` replays the trace through the model after every
-test marked for it. Any mismatch fails the test.
+``dv/model/nvr_model.py`` models both builds at transaction level. After every test marked for it,
+``dv/model/compare.py`` replays the test's trace through the model, and any mismatch fails the
+test.
 
-Trace events
-~~~~~~~~~~~~
+Trace
+~~~~~
 
-Each line is one event with its cycle, counted from the end of the last reset. Current samples
-are by far the most frequent lines (about one per cycle in the large build), so their lines are
-kept to four short fields. In ``soft_start_regulates`` (large build, 132,000 cycles) the trace has
-143,000 lines and 2.1 MB, and 92% of the lines are current samples. Writing the whole trace adds
-about 2% to the CPU time of the simulation, and the replay takes about 1 s of CPU, half of it for
-the current samples. The longest traces we ran (``shedding_ramp`` and ``phase_loss_dead_phase``)
-are about 13 MB and replay in 9 to 13 s.
+Each line is one event with its cycle, counted from the end of the last reset. A test runs on for
+100 cycles after its last step so the model sees most duties in flight. Current samples are about
+one line per cycle in the large build, so their lines are kept to four short fields. In
+``soft_start_regulates`` (large build, 132,000 cycles) the trace has 143,000 lines and 2.1 MB, 92%
+of them current samples. Writing it adds about 2% to the CPU time of the simulation, and the
+replay takes about 1 s of CPU. The longest traces (``shedding_ramp`` and
+``phase_loss_dead_phase``) are about 13 MB and replay in 9 to 13 s.
 
 =====  ==============================================  =============================  ==========
 Event  Meaning                                         Fields                         Source
@@ -445,95 +396,51 @@ C      new active settings visible                     rail                     
 S      rail state changes                              rail, state                    alignment
 =====  ==============================================  =============================  ==========
 
-The model computes the trimmed code, the slewed target, the rail current, the active count, the
-rail state and the commit cycle itself. The lines marked for alignment never feed the model. They
-are compared with its values because a difference there shows where a fault starts, and every
-difference is reported as a mismatch. A line that the model expects and does not find, or finds
-where it expects none, is a mismatch too. Where the model accepts a rail state change or a
-commit anywhere in a window of cycles (see `Tolerances`_), it takes the cycle of the matching
-``S`` or ``C`` line inside that window and goes on from there, and a line outside the window is
-a mismatch.
+The alignment lines are taken from nets inside ``nvr_top``, go to the trace only, and never feed
+the model. The model computes the same values itself and compares them, because a difference
+there shows where a fault starts. A missing or unexpected line is a mismatch too. Where the model
+accepts a rail state change or a commit within a window (see `Tolerances`_), it takes the cycle of
+the matching ``S`` or ``C`` line inside that window and goes on from there.
 
 What the model checks
 ~~~~~~~~~~~~~~~~~~~~~
 
-The compensator is checked bit for bit. For every voltage strobe the model trims the raw code
-with the ``VTRIM`` active in the strobe cycle, hands it over 4 cycles later, and forms the error
-from its own slewed target and droop. The error is normalized with the driving count ``Nd`` that
-the model keeps for the rail, and the traced duty must match exactly. The first sample of every
-soft start loads the target and gives an error of zero, and it starts the filter from the preset
-of the interface specification (Soft-start preset) with the ``VIN_GAIN`` active in its hand-over
-cycle. A value outside the legal range acts as 0 and gives ``d0 = DMIN``. A sample whose bank, droop or
-driving count the specification leaves open gives one candidate for each, and the model keeps
-every filter state whose duty matches the traced one (up to 64), because a duty held at a clamp
-often fits several of them. Later duties then decide. ``DMIN``, ``DMAX`` and the boost settings are
-latched with the sample, and output ``n`` uses the bank that was active when sample ``n - 1``
-started its update. The update start follows the sample hold rule exactly (busy for 16 cycles
-after a start in the rail's own slot and 15 after one in the other slot), so held and replaced
-samples and the ``OVERRUN`` count are predicted without a window, and every duty must be traced
-exactly 14 or 15 cycles after its update start.
+The compensator is checked bit for bit, from the trim of each raw code through the preset of each
+soft start to the traced duty. Where the specification leaves a sample's bank, droop or driving
+count open, the model keeps every filter state whose duty matches the traced one (up to 64),
+because a duty held at a clamp often fits several of them, and later duties decide. The update
+start follows the sample hold rule, so held and replaced samples and ``OVERRUN`` are predicted
+without a window, and every duty must be traced exactly 14 or 15 cycles after its update start.
 
-The rail state and the commits are predicted from the ports. Setting ``EN`` moves an off rail to
-soft start in the cycle after the write, and clearing it turns the rail off in the cycle after the
-write. Soft start ends in the cycle after the first cycle from ``h + 1`` on in which the model's
-own slewed target equals the committed target. A raised rail fault moves the rail to FAULT within
-the window of `Tolerances`_. OV and UV are raised in the hand-over cycle of the deciding sample,
-judged against the effective window that the model keeps, a voltage ADC timeout in cycle
-``R + VADC_TIMEOUT + 1`` of a request ``R`` that no strobe answered, and no phase left in the
-update that removes the last phase. The crowbar ends with a sample at or below ``OV_RELEASE`` or with a voltage
-ADC timeout, and the hiccup ends ``HICCUP_TIME * 1024`` cycles after its first cycle, with a soft
-start or with a retry-limit latch and its record. A commit of a rail that is on moves at the first
-boundary of the model's master counter after the request cycle and is traced in the cycle after it.
-These predictions also give the rail state, protection state, ``COMMIT_PENDING`` and
-``SLEW_DONE`` in ``STATUS``, ``FAULT_STATUS``, ``SLEW_VALUE``, the ``COMMIT`` read-back, the
-refusal of shadow and coefficient writes, and the voltage ADC timeout, no-phase and retry-limit
-records. ``SLEW_DONE`` is not judged in the cycle of a commit or of a first hand-over, where the
+The rail state, the protection state and the commits are predicted from the ports. OV and UV are
+raised in the hand-over cycle of the deciding sample, against the effective window that the model
+keeps. These predictions also give ``STATUS``, ``FAULT_STATUS``, ``SLEW_VALUE``, the ``COMMIT``
+read-back, the refusal of shadow and coefficient writes, and the rail fault records.
+``SLEW_DONE`` is not judged in the cycle of a commit or of a first hand-over, where the
 specification does not say whether it follows the bypassed target.
 
-The current path is computed from the ``A`` and ``P`` lines. Each phase's valley is the last
-sample taken before the rising edge, its peak the first taken after the falling edge (a sample
-strobed at ``t`` was taken at ``t - L``), and a clipped capture keeps the previous average. The
-model runs its own master counter from the cycle the rail leaves off, moves it to a new ``P`` at
-the commit after a boundary, and sums the latest averages of the enabled phases of the rail at
-each boundary. That sum drives the droop, ``TELEM_I`` and the load decision 2 cycles after the
-rail current (sized add, shed of the highest waking or active phase, fast add on a large raw
-error, shed hold-off). The model keeps every phase as waking, active or shedding from these
-decisions, from isolations and from the wake time, which gives ``N``, ``Nd`` and the phase
-enables it expects. Every ``TELEM_I``, ``CURRENT`` and ``PH_STATUS`` read is checked, and
-the ``Q`` lines of every period must fall one cycle after ``k * step(S)``.
+The current path is computed from the ``A`` and ``P`` lines with the model's own master counter.
+The rail current drives the droop, ``TELEM_I`` and the load decisions, which give the phase
+states, ``N``, ``Nd`` and the phase enables the model expects. Every ``TELEM_I``, ``CURRENT`` and
+``PH_STATUS`` read is checked, and the ``Q`` lines must fall one cycle after ``k * step(S)``.
+Isolation is predicted from the trace alone for every phase fault. The outputs must be low by the
+specified cycle, the record must reach the log, and at the end of every cycle in which an isolated
+phase drops its enable, a running rail with a healthy assigned phase must have an enable high.
 
-Isolation is predicted from the trace alone: a stage fault flag, a current ADC silent for
-``IADC_TIMEOUT`` cycles while the phase drives, a pulsed period with too little ripple, and a run
-of lone clipped samples that lasts a period. For the last rule the model keeps each peer's latest
-period and the average that counts for the rule from the 21st cycle after the period ends. The
-outputs must be low by the specified cycle, the record must reach the fault log, and ``STATUS``
-must show the healthy count. A phase that the model keeps
-must not drop its enable, an added phase must raise it, and a shed phase must drop it within two
-long periods. At the end of every cycle in which an isolated phase drops its enable, a rail in
-soft start or run with protection normal that still has a healthy assigned phase must have at
-least one enable high.
-
-The pulse checks that need exemptions are made here. Outside an isolation, the OV crowbar, a rail
-fault and a pulse cut by overcurrent (a raw code above ``OC_LIMIT`` while the high side is on past
-``MIN_ON``), every pulse must last at least ``MIN_ON``, every off time between pulses at least
-``MIN_OFF``, and each change between high and low must take exactly ``DEAD`` cycles. A pulse width
-must lie within the on-times in force during its period, widened by the share trim bound and one
-dither count. The low side must not turn on while a soft start ramps up and has not been
-released, unless ``VIN_GAIN`` is legal, which removes the hold-off. The model takes the release
-from its own trimmed samples, and it does not judge the first low side after a release against
-the fall before it.
-
-Register reads are checked against the register map. Shadowed registers must read the shadow
-copy, an unaligned or unmapped address must be refused and read zero, and a share trim must read
-zero while sharing is off or the phase is isolated, and must otherwise lie within ``BOUND``.
+Outside an isolation, the crowbar, a rail fault and an overcurrent cut, every pulse is checked
+against ``MIN_ON``, ``MIN_OFF`` and an exact ``DEAD``, and its width must lie within the on-times in
+force during its period, widened by the share trim bound and one dither count. The low side must
+stay off while an unreleased soft start ramps up without a legal ``VIN_GAIN``. The model takes the
+release from its own trimmed samples and does not judge the first low side after a release against
+the fall before it. Register reads are checked against the register map, and a share trim must
+read zero while sharing is off or the phase is isolated and otherwise lie within ``BOUND``.
 
 Tolerances
 ~~~~~~~~~~
 
-The model judges every value and cycle that the specification fixes. In the cases below it
-accepts a window instead and checks the value at both ends. Only the first row takes its window
-from the specification, and every other row is a known weakness of the model or of the
-specification, with its reason.
+The model judges every value and cycle that the specification fixes. In the cases below it accepts
+a window instead and checks the value at both ends. Only the first row takes its window from the
+specification, and every other row is a known weakness of the model or of the specification.
 
 ===============================  ==============================================================
 Case                             What is accepted, and why
@@ -601,54 +508,45 @@ Known weaknesses
 * ``OC_COUNT`` and ``TELEM_V`` are not predicted.
 * The specification does not say whether a retry-limit latch changes the fault code in
   ``FAULT_STATUS``, so after one the model accepts the code before it or the retry-limit code.
-* The soft-start rule for the low side is judged at each low-side edge, with the target of that
-  cycle, and not at the period start that the specification names, so a low side that turns on
-  later in a soft-start period after the ramp has ended is not caught. For the same reason the
-  rule is not judged at all in a soft start where a legal ``VIN_GAIN`` was active in the cycle or
-  in the longest period before it, because that period may have begun without the hold-off.
+* The soft-start rule for the low side is judged at each low-side edge with the target of that
+  cycle, not at the period start that the specification names, so a low side that turns on later
+  in a soft-start period after the ramp has ended is not caught. For the same reason the rule is
+  not judged at all in a soft start where a legal ``VIN_GAIN`` was active in the cycle or in the
+  longest period before it.
 * The lone-clipped rule and ``Nd`` take the end of a wake from ``WAKE``, and a peer whose skipped
   period may have ended leaves the rule open. A dead-phase isolation in that case is accepted.
 * The add and shed monitor allows a missing pulse wherever the lowest duty since the last rise
   could put the width below ``SKIP``. The specification takes the skip decision at the period
   start, which the monitor can place only to within ``P/4``, so a pulse lost in a period that
-  started with a wide duty goes unreported when the duty drops below ``SKIP`` later in that
-  period. The model places the ends of skipped periods only to take their averages and does not
-  judge the skip decision, so it cannot catch this case either.
+  started with a wide duty goes unreported when the duty drops below ``SKIP`` later. The model does
+  not judge the skip decision either.
 
 Floating-point reference
 ------------------------
 
 ``dv/model/float_ref.py`` steps SciPy ``lfilter`` one sample at a time over every recorded
-sequence. Its state is set with ``lfiltic`` from the clamped history of the fixed-point model,
-and the same saturation, history clamp, boost and duty clamps are applied in floating point. The
-new error enters as ``e * G(N) / 4096`` without rounding, so the check also covers the
-normalization. Each sequence runs at ``N = 12`` (where ``e' = e``) and at ``N = 4``, and every
-duty must lie within 2^-12 of full scale of the reference.
+sequence. Its state is set with ``lfiltic`` from the clamped history of the fixed-point model, and
+the same saturation, history clamp, boost and duty clamps are applied in floating point. The new
+error enters as ``e * G(N) / 4096`` without rounding, so the check covers the normalization too.
+Each sequence runs at ``N = 12`` (where ``e' = e``) and at ``N = 4``, and every duty must lie within
+2^-12 of full scale of the reference.
 
-Each sequence and count also runs from a soft-start preset at 12 V (``VIN_GAIN`` 11185) taken
-from its first sample. There the first reference output starts from the ``lfilter`` state
-``zi = [Y0, (a2 + a3) Y0, a3 Y0]``, which gives the partial sum ``Y0`` and the preset history of
-the interface specification (Soft-start preset) in the state form of ``lfilter``. The first
-element equals the sum of the a-terms only when the a-coefficients sum to 1, so we run the preset
-start on three sets:
-
-* the sequence's own set;
-* a leaky set, with 10486 (1% of 2^20) taken off ``a1`` so that the a-coefficients sum to 0.99;
-* a set with ``a3`` moved into ``a2``.
-
-On this revision the script checked 56,000 duties in 40 runs (five sequences, two counts, four
-starts). The largest deviation in every run is at most one duty LSB (2^-16), and no duty lies
-outside the tolerance.
+Each sequence and count also runs from a preset at 12 V taken from its first sample, starting
+``lfilter`` from ``zi = [Y0, (a2 + a3) Y0, a3 Y0]``. The first element equals the sum of the
+a-terms only when the a-coefficients sum to 1, so the preset start runs on three sets: the
+sequence's own, a leaky one with 10486 (1% of 2^20) taken off ``a1``, and one with ``a3`` moved
+into ``a2``. On this revision the script checked 56,000 duties in 40 runs (five sequences, two
+counts, four starts). The largest deviation in every run is at most one duty LSB (2^-16).
 
 Recorded sequences
 ------------------
 
-The sequences in ``dv/tests/cases`` are written by ``dv/model/gen_cases.py``
-from a closed-loop run of an averaged twelve-phase plant around the bit-exact
-compensator. Each file holds the register settings, any commits by sample
-index, and one line per sample with the raw code, the target the generator
-assumed and the load current. The top-level testbench replays the raw codes
-open-loop through ``i_vadc_data``.
+``dv/model/gen_cases.py`` writes the sequences in ``dv/tests/cases`` from a closed-loop run of an
+averaged twelve-phase plant around the bit-exact compensator. Each file holds the register
+settings, any commits by sample index, and per sample the raw code, the assumed target and the
+load current. The testbench replays the raw codes open-loop through ``i_vadc_data``. The sequences
+and the ``nvr_comp`` unit vectors use the twelve-phase set in ``coef_default.txt``, whose values are
+kept for them.
 
 =========================  ======================================================
 Sequence                   Content
@@ -663,28 +561,19 @@ bank_swap                  swap to a bank with 0.75 times the numerator, load
                            step, swap back
 =========================  ======================================================
 
-The sequences and the ``nvr_comp`` unit vectors were made with the twelve-phase
-set in ``coef_default.txt``, whose values are kept for them (see
-`Default coefficients`_).
-
 Default coefficients
 --------------------
 
-The compensator scales its error by ``G(N) = round(4096 * 12 / N)`` before the
-filter, so above the LC resonance the loop gain no longer grows with the active
-count and every set is designed for the twelve-phase plant. The sample rate is
-still ``S`` times the switching frequency. It runs from 400 kS/s (one assigned
-phase at 400 kHz) to 24 MS/s (twelve at 2 MHz), and no single set holds the
-margins over that range. A set therefore belongs to one sample count and one
-switching frequency, software programs the set for the rail's ``S`` and ``P``,
-and the testbench does the same as described in `Plant and models`_.
-``dv/model/design_coefficients.py`` designs a set for every ``S`` that the tests
-map onto a regulating rail (1, 2, 3, 4, 6 and 12) at each of the three
-frequencies and writes them to ``dv/tests/cases`` as
-``coef_s<S>_<frequency>.txt``. Each is a type III compensator (integrator, double zero, a
-pole on the ESR zero at 265 kHz and a high pole), mapped to z with the bilinear
-transform at the sample rate and rounded to Q3.20 with the integrator pole kept
-at exactly z = 1.
+The error is scaled by ``G(N)`` before the filter, so above the LC resonance the loop gain no
+longer grows with the active count and every set is designed for the twelve-phase plant. The
+sample rate is still ``S`` times the switching frequency, from 400 kS/s (one assigned phase at
+400 kHz) to 24 MS/s (twelve at 2 MHz), and no single set holds the margins over that range. A set
+therefore belongs to one sample count and one switching frequency, and software (like the
+testbench) programs the set for the rail's ``S`` and ``P``. ``dv/model/design_coefficients.py``
+designs a set for every ``S`` that the tests use (1, 2, 3, 4, 6 and 12) at each of the three
+frequencies. Each is a type III compensator (integrator, double zero, a pole on the ESR zero at
+265 kHz and a high pole), mapped to z with the bilinear transform at the sample rate and rounded to
+Q3.20 with the integrator pole kept at exactly z = 1.
 
 ===================  ===========  =========  ===========  =========
 File                 Sample rate  Crossover  Double zero  High pole
@@ -709,107 +598,86 @@ coef_s12_1m.txt      12 MS/s      80 kHz     18 kHz       800 kHz
 coef_s12_2m.txt      24 MS/s      80 kHz     18 kHz       800 kHz
 ===================  ===========  =========  ===========  =========
 
-The double zero lies between the resonance of one phase (7.5 kHz) and that of
-twelve (26 kHz). Lower zeros give more phase, but the integral gain falls with
-the square of the zero frequency, and with zeros near 5 kHz a slew at the
-soft-start rate left an error that took several hundred microseconds to decay.
-Most sets cross at 80 kHz, because the 1 MHz and 2 MHz sets we first tried
-with a 100 kHz crossover and zeros at 8 kHz passed the margins but swung
-between ``DMIN`` and ``DMAX`` after a full-load step in the closed-loop run
-described below. At 400 kHz the crossover is lower, because a phase that runs
-alone takes a new width only once per period. The set for one assigned phase at
-400 kHz (400 kS/s) has its crossover at 40 kHz and its zeros at 6 kHz, because
-with zeros at 8 kHz or above it keeps less than 45 degrees. Its slew still
-settles within 110 us.
+The double zero lies between the resonance of one phase (7.5 kHz) and that of twelve (26 kHz).
+Lower zeros give more phase, but the integral gain falls with the square of the zero frequency,
+and with zeros near 5 kHz a slew at the soft-start rate left an error that took several hundred
+microseconds to decay. Most sets cross at 80 kHz, because sets at 1 MHz and 2 MHz with a 100 kHz
+crossover and zeros at 8 kHz passed the margins but swung between ``DMIN`` and ``DMAX`` after a
+full-load step in the closed-loop run. At 400 kHz the crossover is lower, because a phase that
+runs alone takes a new width only once per period. ``coef_s1_400k`` has its zeros at 6 kHz, because
+with zeros at 8 kHz or above it keeps less than 45 degrees, and its slew still settles within
+110 us.
 
-Three sets were moved for the transients of the top-level tests, which the
-margins alone did not predict:
+Three sets were moved for transients of the top-level tests that the margins did not predict:
 
-* ``coef_s6_1m`` crosses at 100 kHz with zeros at 22 kHz. During a soft start the
-  phases are off between pulses, so at light load the plant runs in
-  discontinuous conduction and the filter ends the ramp holding a duty well above
-  the one for continuous conduction (about 8,000 against 4,900 at 0.9 V and 4 A).
-  With the 80 kHz set the output of ``slew_down_light_load_no_ov`` ran from
-  1740 codes at the end of the ramp to OV (1900) within 4,600 cycles. In a
-  sweep of ten sets with crossovers from 90 to 120 kHz, three passed the four
-  tests that had failed, and this one keeps the most phase margin of the three.
-  After the 100 A release of ``iadc_saturation_load_release`` its largest voltage
-  sample is 1848 codes, against 1869 with the 80 kHz set.
-* ``coef_s4_1m`` goes the other way, to 50 kHz with zeros at 12 kHz and the
-  high pole at 400 kHz. At one phase the error is scaled by 12, and the clamps
-  replace the filter history, so a large first output rewrites the integrator.
-  In ``fast_add_and_hold`` the single sample 60 codes low drove the 80 kHz set to
-  ``DMAX`` and then ``DMIN``, after which the duty climbed back to ``DMAX`` with the
-  output above the target and the rail went to OV. The slower set keeps that
-  sample inside the clamps, and its release peaks are lower as well. The
-  largest voltage sample after the 70 A release of ``load_steps_and_slew`` is
-  1740 codes (1777 with the 80 kHz set), and after the 90 A to 8 A release of
-  ``telemetry`` it is 1764 codes (1821, past OV at 1800).
-* ``coef_s12_400k`` crosses at 70 kHz with zeros at 11 kHz, which cuts the
-  soft-start lag at twelve phases in the slew run from 119 mV (55 kHz, zeros at
-  10 kHz) to 82 mV. A test that changes ``P`` keeps its first set, so this set
-  also runs at ``P`` = 300 in ``freq_change_n4`` and ``freq_change_n12``. There
-  the sampled model finds both sets slightly unstable with four phases (growth
-  per period 1.0085 with a 55 kHz crossover and zeros at 10 kHz, 1.0074 with
-  this set), and this set is stable with twelve.
+* ``coef_s6_1m`` crosses at 100 kHz with zeros at 22 kHz. In a soft start the phases are off
+  between pulses, so at light load the plant runs in discontinuous conduction and the filter ends
+  the ramp holding a duty well above the continuous one (about 8,000 against 4,900 at 0.9 V and
+  4 A). With the 80 kHz set ``slew_down_light_load_no_ov`` ran from 1740 codes at the end of the
+  ramp to OV (1900) within 4,600 cycles. Of ten sets with crossovers from 90 to 120 kHz, three
+  passed the four tests that had failed, and this one keeps the most phase margin. After the 100 A
+  release of ``iadc_saturation_load_release`` its largest sample is 1848 codes (1869 at 80 kHz).
+* ``coef_s4_1m`` goes the other way, to 50 kHz with zeros at 12 kHz and the high pole at 400 kHz.
+  At one phase the error is scaled by 12, and the clamps replace the filter history, so a large
+  first output rewrites the integrator. In ``fast_add_and_hold`` the single sample 60 codes low
+  drove the 80 kHz set to ``DMAX`` and then ``DMIN``, after which the duty climbed back to ``DMAX``
+  with the output above the target and the rail went to OV. The slower set keeps that sample
+  inside the clamps, and its release peaks are lower too: 1740 codes after the 70 A release of
+  ``load_steps_and_slew`` (1777 at 80 kHz) and 1764 after the 90 A to 8 A release of
+  ``telemetry`` (1821, past OV at 1800).
+* ``coef_s12_400k`` crosses at 70 kHz with zeros at 11 kHz, which cuts the soft-start lag at
+  twelve phases in the slew run from 119 mV (55 kHz, zeros at 10 kHz) to 82 mV. A test that
+  changes ``P`` keeps its first set, so this set also runs at ``P = 300`` in ``freq_change_n4`` and
+  ``freq_change_n12``. There the sampled model finds both sets slightly unstable with four phases
+  (growth per period 1.0085 for the 55 kHz set, 1.0074 for this one), and this set is stable with
+  twelve.
 
-The script reports how large a one-sample error at ``N`` = 1 the response of
-each set takes from the 0.8 V duty without touching either clamp (kick in the
-summary). It is 109 codes for ``coef_s4_1m`` and 15 to 84 codes for the others.
-It is printed, not checked.
+The script also prints how large a one-sample error at ``N = 1`` each set takes from the 0.8 V
+duty without touching a clamp (kick in the summary), 109 codes for ``coef_s4_1m`` and 15 to 84 for
+the others. It is not checked.
 
 How the margins are found
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every set is checked for every ``N`` from 1 to its ``S`` on the plant of
-`Plant and models`_, with all phases equal and the load as a constant current
-as in the testbench, so the small-signal plant does not depend on the load
-level. The timing is that of the design. The plant is sampled at the edge that
-ends the ``o_vadc_start`` cycle, the strobe comes 21 cycles after that cycle
-(20 cycles of ADC latency and the ADC model's output register), the duty 19
-cycles after the strobe, and the width reaches the compare registers 2 cycles
-after the duty. A phase takes a new width only at its own edges, the rise when
-the low side is released ``DEAD`` (8) cycles ahead and the fall one cycle
-ahead, so the script works out which sample feeds every edge of the ``N``
-active slots and how old it is. Two models give the margins, and the worse figure counts:
+Every set is checked for every ``N`` from 1 to its ``S`` on the plant of `Plant and models`_, with
+equal phases and a constant-current load, so the small-signal plant does not depend on the load.
+The timing is that of the design. The plant is sampled at the edge that ends the ``o_vadc_start``
+cycle, the strobe comes 21 cycles later (20 cycles of ADC latency and the model's output
+register), the duty 19 cycles after the strobe, and the width reaches the compare registers 2
+cycles after the duty. A phase takes a new width only at its own edges (the rise when the low side
+is released ``DEAD`` cycles ahead, the fall one cycle ahead), so the script works out which sample
+feeds every edge of the ``N`` active slots and how old it is. Two models give the margins, and the
+worse figure counts:
 
-* The averaged model is the frequency response of the normalization, the
-  quantized filter, the mean of ``exp(-s * age)`` over the edges and the plant.
-  It gives the crossover, the phase margin at every gain crossing and the gain
-  margin at every -180 degree crossing, up or down.
-* The sampled model maps the small-signal state (plant, filter history, samples
-  in flight, width register) over one master period, edge by edge. The loop is
-  stable when every eigenvalue of that map lies inside the unit circle. Its gain
-  margin is the smallest gain change, up or down, that makes the loop unstable,
-  and its delay margin (extra sense-to-duty cycles until it is unstable) is
-  converted to phase at the crossover.
+* The averaged model is the frequency response of the normalization, the quantized filter, the
+  mean of ``exp(-s * age)`` over the edges and the plant. It gives the crossover, the phase margin
+  at every gain crossing and the gain margin at every -180 degree crossing.
+* The sampled model maps the small-signal state (plant, filter history, samples in flight, width
+  register) over one master period, edge by edge. The loop is stable when every eigenvalue lies
+  inside the unit circle. Its gain margin is the smallest gain change that makes the loop unstable,
+  and its delay margin is converted to phase at the crossover.
 
-The averaged model is optimistic where one phase runs alone. For
-``coef_s12_400k`` at ``N`` = 1 it gives 27.4 dB of gain margin, while the
-sampled model gives 6.9 dB, and the sampled figure is the one that set the
-400 kHz crossovers.
+The averaged model is optimistic where one phase runs alone. For ``coef_s12_400k`` at ``N = 1`` it
+gives 27.4 dB of gain margin and the sampled model 6.9 dB, and the sampled figure set the 400 kHz
+crossovers.
 
-The script also closes the loop in time around the compensator arithmetic of
-the interface specification, with the normalization and the duty clamps, on the
-averaged plant with each half pulse applied at its edge. For every ``N`` it steps
-the load from 25% to 100% of ``N`` times 40 A, and separately slews the target
-from 800 to 1600 codes at the tests' soft-start rate (``SLEW`` 1748) under a 25%
-load. It records the largest deviation and the time until the output stays
-within 1% of the target (8 mV). The script exits with an error if any ``N``
-misses 45 degrees, 6 dB or 300 us. A third run releases the load from 75% to
-5% of the rating and prints the overshoot. It has no limit, because the
-script has no OV protection. The large releases drive the duty to ``DMIN``, the
-clamp then rewrites the history as described above, and the peaks (up to 2.4 V
-for ``coef_s12_2m``) are far beyond anything the tests' OV would let through. We
-have not traced those releases in the testbench.
+The script also closes the loop in time around the compensator arithmetic, with the normalization
+and the duty clamps, on the averaged plant with each half pulse applied at its edge. For every
+``N`` it steps the load from 25% to 100% of ``N`` times 40 A, and separately slews the target from
+800 to 1600 codes at ``SLEW`` 1748 under a 25% load, recording the largest deviation and the time
+until the output stays within 1% (8 mV). It exits with an error if any ``N`` misses 45 degrees,
+6 dB or 300 us. A third run releases the load from 75% to 5% of the rating and prints the
+overshoot without a limit, because the script has no OV protection. The large releases drive the
+duty to ``DMIN``, the clamp rewrites the history, and the peaks (up to 2.4 V for ``coef_s12_2m``)
+are far beyond anything the tests' OV would let through. We have not traced those releases in the
+testbench.
 
 Results
 ~~~~~~~
 
-``python3 dv/model/design_coefficients.py`` prints the figures for every ``N``
-and ends with ``PASSED`` or ``FAILED``. ``--out dv/tests/cases`` rewrites the
-nineteen coefficient files and ``--compare`` adds the runs without normalization.
-The worst case over ``N`` of each set is:
+``python3 dv/model/design_coefficients.py`` prints the figures for every ``N`` and ends with
+``PASSED`` or ``FAILED``. ``--out dv/tests/cases`` rewrites the nineteen coefficient files and
+``--compare`` adds the runs without normalization. The worst case over ``N`` of each set is:
 
 ===================  =========  ======  ======  =========  ==========  ==========  ========
 Set                  Crossover  Phase   Gain    Step peak  Step        Slew        Release
@@ -836,64 +704,53 @@ coef_s12_1m          73 to 80   49.7    13.2    200        46          35       
 coef_s12_2m          73 to 80   55.6    21.3    187        43          50          2362
 ===================  =========  ======  ======  =========  ==========  ==========  ========
 
-The worst phase margin is that of ``coef_s4_1m`` (49.1 degrees, sampled delay
-margin with one phase), and the worst gain margin that of ``coef_s12_400k``
-with one phase. The largest step peaks belong to twelve phases, where the step is
-360 A, and they go well past the 150 mV that a UV level of 1300 codes leaves
-below the target. Note that even a duty that jumped to ``DMAX`` (0x4000) at once would
-need about 2 us to move the inductor current, which costs about 130 mV on 3 mF
-and its ESR, so a step of that size needs a wider window or a higher ``DMAX``.
+The worst phase margin is that of ``coef_s4_1m`` (49.1 degrees, sampled delay margin with one
+phase), and the worst gain margin that of ``coef_s12_400k`` with one phase. The largest step peaks
+belong to twelve phases, where the step is 360 A, and they go well past the 150 mV that a UV level
+of 1300 codes leaves below the target. Even a duty that jumped to ``DMAX`` (0x4000) at once would
+need about 2 us to move the inductor current, which costs about 130 mV on 3 mF and its ESR, so a
+step of that size needs a wider window or a higher ``DMAX``.
 
-Without normalization every set but ``coef_s1_400k`` loses the margins at one
-to six of its counts, and ``coef_s4_2m``, ``coef_s6_1m``, ``coef_s12_1m`` and
-``coef_s12_2m`` are unstable at some count. With one phase the loop gain is
-twelve times below the design and the crossover falls to 9 to 20 kHz, close to
-the one-phase resonance. The recorded-sequence set without normalization, as the tests used
-it before, keeps the margins only at ``S`` = 4 and 1 MHz and at ``S`` = 1 and 2
-at 2 MHz. With twelve assigned phases it is unstable at some count at 1 MHz and
-2 MHz, and at 400 kHz seven of the twelve counts miss the margins.
+Without normalization every set but ``coef_s1_400k`` loses the margins at one to six of its
+counts, and ``coef_s4_2m``, ``coef_s6_1m``, ``coef_s12_1m`` and ``coef_s12_2m`` are unstable at some
+count. With one phase the loop gain is twelve times below the design and the crossover falls to
+9 to 20 kHz, close to the one-phase resonance. The recorded-sequence set without normalization
+keeps the margins only at ``S = 4`` and 1 MHz and at ``S`` of 1 and 2 at 2 MHz.
 
-The tests' soft start (``SLEW`` 1748 from a discharged output) adds a limit
-that the script does not check. UV is watched from the cycle the rail enters
-run, so the output must then be less than 300 codes (150 mV with UV at 1300)
-behind the target. A 55 kHz set with zeros at 10 kHz missed this with twelve
-phases (1207 codes in ``freq_change_n12`` at 60 A). The lag in the testbench is larger
-than in the slew run, because the soft start begins in discontinuous conduction,
-where the plant gain is lower. With the present set ``freq_change_n12`` passes.
+The tests' soft start (``SLEW`` 1748 from a discharged output) adds a limit that the script does
+not check. UV is watched from the cycle the rail enters run, so the output must then be less than
+300 codes (150 mV with UV at 1300) behind the target. A 55 kHz set with zeros at 10 kHz missed
+this with twelve phases (1207 codes in ``freq_change_n12`` at 60 A), because the soft start begins
+in discontinuous conduction, where the plant gain is lower. With the present set
+``freq_change_n12`` passes.
 
-The runs use equal phases and no dither, and model neither diode conduction
-nor the soft start from a discharged output, so the light-load soft starts
-above were tuned in the testbench. Droop and boost are off. The runs
-also assume that no sample is held, which is true at these sample spacings (24
-cycles or more against a busy time of at most 16).
+The runs use equal phases and no dither, and model neither diode conduction nor the soft start
+from a discharged output, so the light-load soft starts above were tuned in the testbench. Droop
+and boost are off. The runs also assume that no sample is held, which is true at these sample
+spacings (24 cycles or more against a busy time of at most 16).
 
 Unit testbenches
 ----------------
 
-``dv/unit/run_units.sh <build_dir>`` builds both unit benches with Verilator
-and runs them. It ends with ``N passed, N failed``.
+``dv/unit/run_units.sh <build_dir>`` builds both unit testbenches with Verilator, runs them and
+ends with ``N passed, N failed``.
 
-The ``nvr_comp`` bench replays a stimulus that
-``dv/unit/comp/gen_comp_vectors.py`` writes together with the duties the model
-expects. The stimulus covers two recorded sequences on rail 0 with droop from
-rail currents, boost on rail 1, bank swaps at boundaries with the old bank
-overwritten as soon as it is free, period commits, a fault with a sample that
-must produce no duty, a new soft start, and bursts of samples that are held or
-replaced. In the ``boost_at_dmin`` segment rail 0 soft-starts from 0 V on the
-six-phase set with droop on, and the output runs above a slow ramp for about 130
-samples, so boost holds the duty at ``DMIN`` while the history and the droop keep
-moving. Both rails then run the soft starts of ``PRESET_CASES``, six samples each,
-with the first sample in the rail's own slot or in the other one. They cover
-``VIN_GAIN`` for 12 V and 6 V, 0 with ``DMIN`` 1000, both ends of the legal range
-(6711 and 29826) and the values just outside it, 12 (volts), and ``DMIN`` above
-``DMAX``. A last soft start is abandoned before its first duty, and the next one
-must preset from its own first sample. The bench runs twice, with rail 1 busy and
-with rail 1 idle, and the rail 0 duty logs of the two runs must be identical cycle
-for cycle.
+The ``nvr_comp`` testbench replays a stimulus that ``dv/unit/comp/gen_comp_vectors.py`` writes
+together with the duties the model expects. It covers two recorded sequences on rail 0 with droop,
+boost on rail 1, bank swaps with the old bank overwritten as soon as it is free, period commits, a
+fault with a sample that must produce no duty, a new soft start, and bursts of held or replaced
+samples. In the ``boost_at_dmin`` segment rail 0 soft-starts from 0 V on the six-phase set with
+droop on, and the output runs above a slow ramp for about 130 samples, so boost holds the duty at
+``DMIN`` while the history and the droop keep moving. Both rails then run the soft starts of
+``PRESET_CASES``, six samples each, with the first sample in the rail's own slot or in the other
+one: ``VIN_GAIN`` for 12 V and 6 V, 0 with ``DMIN`` 1000, both ends of the legal range and the
+values just outside it, 12 (volts), and ``DMIN`` above ``DMAX``. A last soft start is abandoned
+before its first duty, and the next must preset from its own first sample. The testbench runs with
+rail 1 busy and with rail 1 idle, and the rail 0 duty logs must be identical cycle for cycle.
 
-The ``nvr_dpwm`` bench drives scripted segments and logs every output edge,
-period start and shed. ``dv/unit/dpwm/check_dpwm.py`` checks the log against
-the modulator rules from an independent calculation.
+The ``nvr_dpwm`` testbench drives scripted segments and logs every output edge, period start and
+shed, and ``dv/unit/dpwm/check_dpwm.py`` checks the log against the modulator rules from an
+independent calculation.
 
 =========  =========================================================================
 Segment    What is checked
@@ -913,41 +770,36 @@ priority   isolation, crowbar (low, enable never raised) and rail fault (off)
 Over the whole log the checker also takes the skip decision from the on-time in force at each
 period start and checks that no low side turns on after an enable rise before the first pulse,
 except in the crowbar. At every change of a phase state input it checks the stage enable of that
-cycle and of the next one, which must be high exactly when the state of the cycle before was
-waking, active or shedding. Changes next to a cycle in which the rail is off or in the crowbar are
-left out. An isolated phase must have its PWM off in the cycle after its isolation input rises
-and its enable low from the cycle after that, and a shed phase must have its PWM off in the cycle
-after ``shed_done``. The bench drives each state input from a register, so the scripted state
-reaches the modulators one cycle after it is set, as it does from ``nvr_phase``.
+cycle and the next, leaving out changes next to a cycle in which the rail is off or in the
+crowbar. An isolated phase must have its PWM off in the cycle after its isolation input rises and
+its enable low from the cycle after that, and a shed phase its PWM off in the cycle after
+``shed_done``. The testbench drives each state input from a register, as ``nvr_phase`` does.
 
-Two readings of the specification are accepted by the checker on purpose. A
-phase that misses its offset by exactly ``P / 2`` may lengthen or shorten its
-period, because the sign of the miss is not defined. After a commit that raises
-``MIN_OFF`` the first rise may wait to keep the new minimum off-time, with the
-fall at its place or moved to keep the width.
+The checker accepts two readings on purpose. A phase that misses its offset by exactly ``P / 2``
+may lengthen or shorten its period. After a commit that raises ``MIN_OFF`` the first rise may wait
+to keep the new minimum, with the fall at its place or moved to keep the width.
 
 Proofs
 ------
 
-``make formal`` runs every job in ``dv/formal`` with SymbiYosys, one task per process, and fails
-on any result but a pass. A time-out (20 minutes per task) or an undecided proof is a failure.
-The proofs run at small sizes. Every input of a harness is free and may change in any cycle,
-except where the table says otherwise. Proofs with abc pdr and those with k-induction are
-unbounded. Two proof tasks are bounded, and ``make formal`` prints their depths:
-``nvr_phase_bmc`` (24 cycles, a second check next to the unbounded ``nvr_phase_prove``) and
-``nvr_sense_volt_prove`` (24 cycles, run in BMC mode despite its name). Two tasks are covers of a
-fixed depth: ``nvr_ctrl_cover`` (30 cycles, which shows that commits, period changes and refusals
-are reachable) and ``nvr_sense_volt_cover`` (24 cycles, a voltage ADC timeout while the crowbar
-holds the rail). The 12 jobs give 21 tasks.
+``make formal`` runs every job in ``dv/formal`` with SymbiYosys, one task per process, and fails on
+any result but a pass. A time-out (20 minutes per task) or an undecided proof is a failure. Every
+input of a harness is free and may change in any cycle unless stated. Proofs with abc pdr and
+k-induction are unbounded. Two tasks are bounded, and ``make formal`` prints their depths:
+``nvr_phase_bmc`` (24 cycles, beside the unbounded ``nvr_phase_prove``) and ``nvr_sense_volt_prove``
+(24 cycles, run in BMC mode despite its name). Two tasks are covers of a fixed depth:
+``nvr_ctrl_cover`` (30 cycles, commits, period changes and refusals reachable) and
+``nvr_sense_volt_cover`` (24 cycles, a voltage ADC timeout while the crowbar holds the rail). The
+12 jobs give 21 tasks.
 
-The nvr_dpwm proof limits the period to 63 counts and ``MIN_ON``, ``MIN_OFF`` and ``DEAD`` to 15,
-and it runs one property per task. The modulators count the same way at any period, and at full
-width with all properties in one job the proof took 8 to 13 minutes. Split like this, each task
-takes about 10 seconds.
+The nvr_dpwm proof limits the period to 63 counts and ``MIN_ON``, ``MIN_OFF`` and ``DEAD`` to 15, and
+runs one property per task. The modulators count the same way at any period, and at full width
+with all properties in one job the proof took 8 to 13 minutes, against about 10 seconds per task
+split like this.
 
-Each property that the requirements name is proved by the jobs below and is also a concurrent
-assertion in the RTL, so every simulation checks it as well. The assertions were compared with
-the harness properties by reading both.
+Every property that the requirements name is proved by the jobs below and is also a concurrent
+assertion in the RTL, so every simulation checks it too. The assertions were compared with the
+harness properties by reading both.
 
 =================================  ===========================  ===================  =========================================
 Property                           Job and task                 Size, engine         RTL assertions
@@ -973,144 +825,126 @@ register commits are atomic        ``nvr_ctrl``,                1 and 2 rails,  
                                                                 depth 8
 =================================  ===========================  ===================  =========================================
 
-The harnesses differ from the RTL assertions in two details. The nvr_dpwm harness exempts a
-pulse from the minimum on-time when an input forces it off (an overcurrent cut, isolation, a phase
-that is not active or shedding, or a rail that does not drive), where the RTL assertion names the
-modulator's own drive condition. Its isolation check is split like the port rule: the PWM must be
-off in the cycle after the isolation input or the isolated state (``a_isolated_off``), and the
-enable must be low in the cycle after the state reads isolated (``a_isolated_enable``). The
-nvr_comp harness states the specification's worst bounds
-itself (duty 15 cycles and last issue 16 cycles after a start) rather than taking them from
-``nvr_comp_pkg``, so a change of the pipeline depth must be made in both.
+The harnesses differ from the RTL assertions in two details. The nvr_dpwm harness exempts a pulse
+from the minimum on-time when an input forces it off (an overcurrent cut, isolation, a phase that
+is not active or shedding, or a rail that does not drive), where the RTL assertion names the
+modulator's own drive condition. Because the phase-state inputs are free, it counts a pulse as
+forced off when the next state leaves the active and shedding states, which is where the enable
+cuts it. The nvr_comp harness states the specification's worst bounds itself (duty 15 cycles and
+last issue 16 cycles after a start) rather than taking them from ``nvr_comp_pkg``, so a change of
+the pipeline depth must be made in both.
 
-Other jobs prove more than the list above: the ``nvr_dpwm`` first_pulse task (after the enable
-rises, no low side before the first pulse except in the crowbar, also ``a_low_after_pulse`` in
-``nvr_dpwm_phase``), ``nvr_prot_log`` (no fault record is lost without ``OVERFLOW``),
-``nvr_prot_dead`` (dead-phase isolation by lone clipped captures, and the crowbar ended by a
-voltage ADC timeout), ``nvr_sense_run`` (runs of lone clipped samples in one capture block, for
-periods up to 6 counts), ``nvr_sense_volt`` (voltage ADC requests tracked through the OV
-crowbar), the ``nvr_comp`` slot and product checks, and in the one-rail ``nvr_ctrl`` job a
-phase-to-rail map that stays zero, which the mutant proofs below rely on.
+The other jobs prove more. All of them are unbounded (abc pdr, or k-induction for ``nvr_ctrl``)
+except ``nvr_sense_volt``.
+
+=====================  ==========================================================  ==================
+Job                    Property                                                    Size
+=====================  ==========================================================  ==================
+``nvr_dpwm``           first_pulse: after the enable rises, no low side before     1 rail, 2 phases
+                       the first pulse except in the crowbar (also
+                       ``a_low_after_pulse`` in ``nvr_dpwm_phase``)
+``nvr_comp``,          every MAC request comes from the slot's owner, products     2 rails and 1 rail
+``nvr_comp_small``     return to their rail exactly five cycles later, with the
+                       driving count and all data free
+``nvr_phase``          ``no_phase`` exactly when a running rail has ``N = 0``,     2 rails, 4 phases,
+                       ``N`` counts the waking and active phases and never         fixed map
+                       exceeds ``PHASE_MAX``, isolation one cycle after
+                       ``isolated``, with fast adds from a free error strobe
+``nvr_prot``           a stage fault always isolates, and isolation ends only on   2 rails, 3 phases
+                       a clear with no cause present
+``nvr_prot_log``       a pending bit is cleared only by writing its record,        2 rails, 3 phases
+                       every event leaves its bit pending or sets overflow,
+                       count and head follow pushes and pops
+``nvr_prot_dead``      a dead-phase isolation needs a dead period or               one phase block,
+                       ``lone_dead``, which always isolates, and a voltage ADC     one rail block
+                       timeout in the crowbar ends it with its code, record
+                       and event
+``nvr_sense_run``      ``lone_dead`` only after lone clipped samples at one end    one capture block,
+                       for ``P`` cycles, and always then                           ``PERIOD`` up to 6
+``nvr_sense_volt``     with the ADC silent, a timeout of 1 to 8 and the rail free  one rail, bounded
+                       between soft start, run and the crowbar, the first request  at 24
+                       times out exactly in cycle ``R + T + 1`` and never before
+``nvr_ctrl``           the phase-to-rail map stays zero, which the mutant proofs   1 rail
+                       rely on
+=====================  ==========================================================  ==================
 
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 deliberate one-line faults, drawn by ``scripts/mutants.py`` with
-``shuf`` across the seven units, half in control logic. ``make mutants`` runs every row marked for
-CI, and all 30 are. The script copies the tree once, finds each row's line by its text (nearest to
-the recorded number when edits have moved it), applies the fault to a copy and runs the named
-check:
+``dv/mutants.tsv`` holds 30 one-line faults, drawn by ``scripts/mutants.py`` with ``shuf`` across
+the seven units, half in control logic, and all 30 run in CI. The script copies the tree once,
+finds each row's line by its text (nearest to the recorded number when edits have moved it),
+applies the fault and runs the named check:
 
 * ``unit:<name>`` runs that unit testbench.
 * ``top:<test>`` runs that one test with its own cycle limit, on the large build unless the test
   runs only on the small one.
-* ``equiv:<module>`` proves the mutated module equivalent to the product module, for both builds
-  when the module has a rail count. Yosys first matches the two by names
-  (``equiv_struct``, ``equiv_simple``, ``equiv_induct``). If that fails, a SymbiYosys miter checks
-  the outputs and every register from reset by k-induction of depth 4, and allows registers to
-  differ only in the cycle after a reset. A one-rail build holds the phase-to-rail map at zero, so
-  the proofs tie it there.
+* ``equiv:<module>`` proves the mutated module equivalent to the original, for both builds when it
+  has a rail count. Yosys first matches the two by names (``equiv_struct``, ``equiv_simple``,
+  ``equiv_induct``). If that fails, a SymbiYosys miter checks the outputs and every register from
+  reset by k-induction of depth 4 and lets registers differ only in the cycle after a reset. A
+  one-rail build holds the phase-to-rail map at zero, so the proofs tie it there.
 
-Unit and equivalence rows get a copy each, because each of them builds and runs in under a
-minute. A top-level testbench build takes several minutes, so the top-level rows do not.
-They share one gated copy, in which every top-level fault sits behind a run-time selector, and
-that copy is built once for each size that a row needs. A row's test then runs with
-``+NVR_MUTANT=<n>``, where ``n`` is the row's number (17 for M17). Every mutated module of the
-copy declares ``int nvr_mutant`` and reads the plusarg in an initial block, which leaves 0 when
-it is absent. The script switches a row's line in one of three forms:
+Unit and equivalence rows each get a copy, because each builds and runs in under a minute. A
+top-level build takes several minutes, so the top-level rows share one gated copy, built once per
+size a row needs, in which every fault sits behind a run-time selector (``+NVR_MUTANT=<n>``, 17
+for M17). The script rewrites a row's line as an ``if``/``else`` of the new and old statement, a
+ternary inside an ``if`` condition, or a ternary around the smallest operand that holds the fault.
+The last form is used only for operators that keep width and signedness (not for a dropped ``!``),
+so at a row's number the copy behaves exactly like that row alone and at 0 like the original. A
+row that fits none of the forms, or shares its line with another row, gets its own copy and build,
+and the run prints which rows do.
 
-=======================  =====================================================================
-Line                     Gated form
-=======================  =====================================================================
-whole statement          ``if (nvr_mutant == 11) slew_done_r <= '0; else slew_done_r <=
-                         slew_done_nxt;``
-``if (...) begin``       ``if ((nvr_mutant == 27) ? (below_uv) : (!below_uv)) begin``
-part of an expression    the smallest parenthesized operand around the fault, or else the whole
-                         right-hand side of an ``assign``, as a ternary:
-                         ``((nvr_mutant == 17) ? (i_timeout == '0) : (i_timeout != '0))``
-=======================  =====================================================================
+Each test named by a top-level row also runs on the gated build with ``+NVR_MUTANT=0``, and each
+unit testbench on the unmodified copy. A mutant counts as killed only when its test fails with the
+fault and this baseline passes, and otherwise the row reports ``no-baseline``, which fails
+``make mutants``. A failed check, a failed assertion or the cycle watchdog is a kill. A build
+error, a crash, a run without a result line, a wall-clock time-out (one hour per step) or a line
+that can no longer be found fails ``make mutants``.
 
-The if and else branches of the first form are the row's new and old statements, so the
-selector picks one of the two texts exactly, and an ``if`` condition is only tested for zero.
-The third form is used only for operators that keep the width and signedness of the operand
-(not for a dropped ``!``), because a ternary of two operands of one type yields exactly the
-operand it selects. With the selector at a row's number the copy therefore behaves like that row
-alone, and at 0 like the product. A row whose line fits none of the forms, or shares its line with
-another row, runs on its own copy and build, and the run prints which rows do.
-
-Each test named by a top-level row also runs once on the gated build with ``+NVR_MUTANT=0``, and
-each unit testbench once on the unmodified copy. A mutant counts as killed only when its test
-fails with the fault and this baseline passes. Otherwise the row reports ``no-baseline``, which
-fails ``make mutants``. A failed check, a failed assertion or the cycle watchdog (which fails the
-test) is a kill. A build error, a crash, a run without a result line, a wall-clock time-out (one
-hour per step) or a line that can no longer be found is a failure of ``make mutants``.
-
-The gated builds start first and split ``MUTANT_JOBS`` between them, within one C++ compile job
-per 5 GiB of memory. As each build ends, its test runs start, one core each, and the unit and
-equivalence rows take whatever cores are free. ``make mutants`` passes ``TEST_CXX_OPT`` to the
-testbench builds, which compile the long test programs at ``-O0`` as ``dv/run_top.py`` does (see
-`CI`_). Before a copy is built, every test program that none of its rows runs is removed from
-it, because the test programs are nearly all of the testbench C++. This holds for the gated copy
-and for a top-level row on a copy of its own, and a row whose program is missing fails.
+The gated builds start first and share ``MUTANT_JOBS``, with one C++ compile job per 5 GiB of
+memory, and the test runs and unit and equivalence rows take the free cores. Before a copy is
+built, every test program that none of its rows runs is removed from it, because the test programs
+are nearly all of the testbench C++.
 
 Two rows are waived, M09 and M10, with their reasons in the table. M06 (reset value of
-``pulsed_r``) and M25 (``NUM_RAILS > 1`` to ``>= 1``) have equivalence proofs instead of tests.
-M06 cannot be seen because the phase is not running in the first cycle after reset, and M25
-elaborates to the same logic in the large build and only differs in a map that the small build
-holds at zero. M19 (clipped averages), M27 (UV sample run with ``UV_COUNT`` above 1) and M30
-(protection commit delay) survived their first tests. M19 now runs against ``sharing_1m``, whose
-balance would fail with the share integrators never updating. M27 and M30 have directed tests
-of their own: ``uv_count_consecutive`` (a dip of three samples below UV with ``UV_COUNT`` 4 is no
-fault, a dip of four is) and ``window_narrow_after_commit`` (a sample handed over in the cycle
-after a commit does not narrow the union window).
+``pulsed_r``) and M25 (``NUM_RAILS > 1`` to ``>= 1``) are proved equivalent instead. M06 cannot be
+seen because the phase is not running in the first cycle after reset, and M25 elaborates to the
+same logic in the large build and differs only in a map that the small build holds at zero. M19
+(clipped averages), M27 (UV sample run with ``UV_COUNT`` above 1) and M30 (protection commit delay)
+survived their first tests. M19 now runs against ``sharing_1m``, whose balance fails with the share
+integrators never updating. M27 and M30 got directed tests of their own, ``uv_count_consecutive``
+and ``window_narrow_after_commit``.
 
 Coverage
 --------
 
-``make coverage`` runs the CI test set once with coverage on: both top-level builds, every test of
-the ``TESTS`` table, and the ``nvr_comp`` and ``nvr_dpwm`` unit benches. ``dv/run_top.py`` and
-``dv/unit/run_units.sh`` take ``--coverage``, which builds with Verilator line and user coverage
-(``--coverage-line --coverage-user``) into separate object folders (``<build>_coverage`` and
-``obj_coverage``) and leaves one ``.coverage.dat`` per run under the build folder. The top-level
-builds switch coverage off (``coverage_off`` in a Verilator control file) for every testbench and
-test file except ``dv/tb/nvr_tb_cover.sv``, so only the RTL and the cover points get counters. The
-counters of the test programs would add about half to their C++, and only the RTL is judged.
-``scripts/coverage.py <folder>`` then judges the folder. The mark is 90% of the lines and 90% of
-the branches of everything under ``rtl/``, and every cover point of the test plan must be hit.
+``make coverage`` runs ``make test`` with ``COVERAGE=1`` into its own build folder: both top-level
+builds, every test of the ``TESTS`` table and both unit testbenches, built with
+``--coverage-line --coverage-user``. The top-level builds switch coverage off (``coverage_off`` in
+a Verilator control file) for every testbench and test file except ``dv/tb/nvr_tb_cover.sv``, because counters
+in the test programs would add about half to their C++ and only the RTL is judged.
+``scripts/coverage.py <folder>`` then requires 90% of the lines and 90% of the branches of
+everything under ``rtl/``, and every cover point hit.
 
-How lines and branches are counted
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Verilator 5.052 puts two kinds of points into line coverage. A line point counts a block of
-statements (or a case item), and a branch point counts one arm of an ``if`` or of a conditional
-operator. An ``if`` always gets two branch points, even without an ``else``. The statements inside
-an arm belong to its branch point, not to a line point. The script works in four steps:
-
-1. ``verilator_coverage --write merged.dat`` sums the runs.
-2. The line and branch points of files in ``rtl/`` are kept and their instance name is dropped,
-   so a point counts as hit when any instance of its module reaches it in any run. The two rails,
-   the phases and the unit benches therefore share one point per source position
-   (``design.dat``).
-3. ``verilator_coverage --write-info line.info design.dat`` gives one ``DA`` record per source
-   line, hit when any point that covers the line was hit. These are the line figures.
-   ``verilator_coverage --filter-type branch --write-info branch.info design.dat`` gives one
-   ``BRDA`` record per branch arm. These are the branch figures.
-4. Exclusions are taken out, and the figures are printed per unit and in total, followed by the
-   count of every cover point.
-
-The script fails when a build or unit bench left no data, when a top-level run has a log but no
-coverage file (a run that stops on an assertion writes none), when a report is missing or has a
-record it cannot parse, when an exclusion no longer matches its source line, when a cover point
-has no data or a count of zero, or when a figure of a unit or of the total is under the mark.
+Verilator puts two kinds of points into line coverage. A line point counts a block of statements
+and a branch point counts one arm of an ``if`` (always two, even without an ``else``) or of a
+conditional operator, and the statements inside an arm belong to its branch point. The script sums
+the runs, keeps the points of ``rtl/`` with their instance names dropped (so a point is hit when any
+instance of its module reaches it in any run), and writes line figures from one ``DA`` record per
+source line and branch figures from one ``BRDA`` record per arm. It fails when a build or unit
+testbench left no data, when a top-level run has a log but no coverage file (a run that stops on
+an assertion writes none), when a report is missing or unreadable, when an exclusion no longer
+matches its line, when a cover point has no data or a zero count, or when a unit or the total is
+under the mark.
 
 Exclusions
 ~~~~~~~~~~
 
-Every exclusion is one line of ``dv/coverage_exclusions.txt``: a file (or pattern), the kind
-(``line``, ``branch`` or ``region``), the exact text of the source line, and the reason. The text
-is matched rather than a line number, so an exclusion follows its line when the file changes, and
-one whose line is gone fails the report. A ``region`` runs from the matching line to its
-``endif``.
+Each exclusion is one line of ``dv/coverage_exclusions.txt`` with a file pattern, the kind
+(``line``, ``branch`` or ``region``), the exact text of the source line and the reason. The text is
+matched rather than a line number, so an exclusion follows its line, and one whose line is gone
+fails the report. A ``region`` runs from the matching line to its ``endif``.
 
 The only exclusion is the simulation-only assertion code between ```ifndef SYNTHESIS`` and
 ```endif``. Verilator gives each concurrent assertion a line point for its failure action, which
@@ -1119,12 +953,11 @@ must stay at zero in a passing set. Nothing is excluded to reach the mark.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are plain ``cover property`` statements in ``dv/tb/nvr_tb_cover.sv``, which is
-bound into the top-level testbench. They look at ports and at unit boundaries inside
-``nvr_top``. State entries are counted per rail, the other points on either rail. An update is
-one clock cycle of the phase states, so the phase moves are found by comparing each phase state
-with the cycle before. The points of rail 1 and ``c_both_rails_fault`` exist only in the large
-build.
+The cover points are ``cover property`` statements in ``dv/tb/nvr_tb_cover.sv``, bound into the
+top-level testbench. They look at ports and unit boundaries inside ``nvr_top``. State entries are
+counted per rail, the other points on either rail. An update is one cycle of the phase states, so
+phase moves are found by comparing each state with the cycle before. The points of rail 1 and
+``c_both_rails_fault`` exist only in the large build.
 
 ==============================  =================================================================
 Cover point                     Hit when
@@ -1162,18 +995,18 @@ c_refuse_<cause>                a transfer is refused while that cause holds in 
                                 enable, coef_active, coef_in_use, coef_swap, map
 ==============================  =================================================================
 
-Only the fast phase add can hit ``c_fast_add``, and only a voltage ADC timeout during the crowbar
-can hit ``c_vadc_timeout_in_crowbar``, so these two points show that both features run at the top
-level.
+Only the fast add can hit ``c_fast_add``, and only a voltage ADC timeout during the crowbar can hit
+``c_vadc_timeout_in_crowbar``, so these two points show that both features run at the top level.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``scripts/coverage.py`` on the folder of the CI coverage run of an
-earlier revision, before the soft-start preset, the registered stage enable and the present
-coverage build (testbench lines uncounted, model at ``-O2``). That run held every test of its
-``TESTS`` table in both builds (117 runs, known failures included) and the three runs of the unit
-benches, 120 coverage files in all. No coverage run of this revision is reported here.
+The per-unit figures below come from ``scripts/coverage.py`` on the CI coverage run of an earlier
+revision, before the soft-start preset, the registered stage enable and the present coverage build
+(testbench lines uncounted, model at ``-O2``). That run held every test of its ``TESTS`` table in
+both builds (117 runs, known failures included) and the three runs of the unit testbenches, 120
+coverage files in all, and every cover point was hit. The README gives the totals of this
+revision.
 
 =========  ======================  ====================
 Unit       Lines                   Branches
@@ -1189,28 +1022,24 @@ nvr_sync   7 of 7 (100%)           2 of 2 (100%)
 total      2259 of 2283 (98.9%)    613 of 631 (97.1%)
 =========  ======================  ====================
 
-The exclusion of the assertion code takes out 183 lines and 37 branches. Most of the lines and
-branches left open are saturation arms (the MAC product, the error, the on-time sum, the share
-integrator and trim on the negative side, the UV and retry counters), the crossed duty limits
-(``DMIN`` above ``DMAX``), ``default`` arms of full case statements and the reset-value function
-of the rail registers, which Verilator evaluates at elaboration. ``scripts/coverage.py`` writes
-the full list to ``uncovered.txt`` in the coverage folder.
+The exclusion takes out 183 lines and 37 branches. Most of what is left open are saturation arms
+(the MAC product, the error, the on-time sum, the share integrator and trim on the negative side,
+the UV and retry counters), the crossed duty limits (``DMIN`` above ``DMAX``), ``default`` arms of
+full case statements, and the reset-value function of the rail registers, which Verilator
+evaluates at elaboration. ``scripts/coverage.py`` writes the full list to ``uncovered.txt``.
 
-Every cover point was hit in the same run.
-
-A coverage build runs more slowly than a plain one. The figures here come from runs of an
-earlier revision, in which the coverage build also counted the testbench's own lines and compiled
-the whole top-level model at ``-O0``. On the ``nvr_dpwm`` bench (``-O2``) a run took 14 to 20 s of
-CPU time against 9 to 11 s plain, about 1.6 times as long. On ``soft_start_regulates`` in the
-large build, both built with ``-O0``, it took 18.5 to 18.7 s against 14.0 to 17.1 s, 1.1 to 1.3
-times as long. The ratio with the present builds has not been measured.
+A coverage build runs more slowly. In the earlier revision, whose coverage build also counted the
+testbench lines and compiled the whole model at ``-O0``, a run of the ``nvr_dpwm`` testbench
+(``-O2``) took 14 to 20 s of CPU against 9 to 11 s plain, and ``soft_start_regulates`` in the large
+build (both ``-O0``) 18.5 to 18.7 s against 14.0 to 17.1 s. The ratio with the present builds has
+not been measured.
 
 Coverage tests
 ~~~~~~~~~~~~~~
 
 These top-level tests in ``dv/tests/nvr_tests_cover.svh`` reach cover points that the other tests
-leave open. They check the behaviour they pass through against the interface specification, and
-the runner replays their traces through the model.
+leave open. They check what they pass through against the interface specification, and the runner
+replays their traces through the model.
 
 ==========================  ======================================================================
 Test                        What it checks
@@ -1241,47 +1070,42 @@ CI
 --
 
 ``bash .ci/run`` checks for every tool it calls, installs NumPy and SciPy with pip, runs
-``make ci`` and ends with the sum of every ``N passed, N failed`` line of the run. A failed
-``lint`` or ``elab`` target, or a ``coverage FAILED`` line, adds one failure to that sum.
-``make ci`` runs ``lint`` and ``elab`` first, then ``coverage`` and ``formal`` side by side, and
-then ``mutants`` last, because the mutant testbench builds would share the memory with the
-coverage builds. The coverage run holds the only run of the self-checking tests and takes
-``JOBS``, the proofs take one job, or two on eight cores or more, and the mutants take ``JOBS``.
-Every target runs even when an earlier one fails.
+``make ci`` and ends with the sum of every ``N passed, N failed`` line. A failed ``lint`` or
+``elab`` target, or a ``coverage FAILED`` line, adds one failure to that sum. ``make ci`` runs
+``lint`` and ``elab``, then ``coverage`` and ``formal`` side by side, and ``mutants`` last, because
+the mutant builds would compete with the coverage builds for memory. Every target runs even when
+an earlier one fails. The coverage run holds the only run of the self-checking tests, and a test
+that fails without a known mark fails ``make coverage`` after the figures are printed.
 
-``make coverage`` runs ``make test`` with ``COVERAGE=1`` into its own build folder and then judges
-the merged figures with ``scripts/coverage.py``. When a test that is not marked known fails, the
-figures are still printed and ``make coverage`` then fails.
+Each test program is one coroutine of up to 160,000 lines of C++, and above ``-O0`` the compiler
+spends most of half an hour on one of them. ``dv/run_top.py`` therefore compiles every C++ file
+that holds an initial-block coroutine of more than 2,000 lines at ``-O0`` and the rest of the model
+at ``TEST_CXX_OPT`` (``-O2`` by default), with Verilator's grouping of C++ files off, because a
+group would compile a program at the flags of the group. ``make mutants`` builds the same way.
 
-``TEST_CXX_OPT`` (``-O2`` by default) sets the C++ optimization of the testbench model. Each
-test program is one coroutine of up to 160,000 lines of C++, and above ``-O0`` the compiler takes
-most of half an hour over one of them. ``dv/run_top.py`` therefore compiles every C++ file that
-holds an initial-block coroutine of more than 2,000 lines at ``-O0``, and the rest of the model at
-``TEST_CXX_OPT``. Verilator's grouping of C++ files is switched off for this, because a group
-would compile a program at the flags of the group.
-
-Every top-level and unit run starts from random register contents. The testbenches are built
-with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2``
-and ``+verilator+seed+<seed>``, where the seed is the test's own ``+SEED`` (1 when it has none).
-The random tests run on four seeds in each build.
+Every top-level and unit run starts from random register contents. The testbenches are built with
+``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2`` and
+``+verilator+seed+<seed>``, where the seed is the test's own ``+SEED`` (1 when it has none). The
+random tests run on four seeds in each build.
 
 Gate level
 ----------
 
-``make gls`` synthesizes the small build with the flow's synthesis and runs two checks on the
-netlist. The first starts the netlist from X in Icarus with the platform's cell models and
-requires every control output (PWM high and low, stage enables, voltage requests, duty strobes,
-IRQ, PREADY and PSLVERR) to be known once reset is released. The second builds the top-level
-testbench with ``NVR_GLS`` defined in Verilator against the same gate models and runs
-``soft_start_regulates``. The flop cells are the exception. Verilator evaluates the platform's flop
-primitive out of order, so a flop fed straight from another flop, whose own input comes through
-logic, takes the new value at the same edge and the pair loses a cycle (the MAC's product into the
-rail's product register did, and every duty came out 0). We therefore build the Verilator run
-with the edge-triggered flop model in ``dv/gls/nvr_gls_flops.v``, while the reset check keeps the
-platform's models, which Icarus runs correctly. Under ``NVR_GLS`` the trace taps inside the DUT read zero and the cover
-module is left out, so the model comparison does not run. The test is judged by the plant window
-and mean, the rail state read over APB, and the PWM, latency and reset monitors at the ports.
-Icarus cannot compile the testbench, which uses aggregate initializers and string methods.
+``make gls`` synthesizes the small build and runs two checks on the netlist. The first starts the
+netlist from X in Icarus with the platform's cell models and requires every control output (PWM
+high and low, stage enables, voltage requests, duty strobes, IRQ, PREADY and PSLVERR) to be known
+once reset is released. The second builds the top-level testbench with ``NVR_GLS`` in Verilator
+against the same gate models and runs ``soft_start_regulates``.
+
+Verilator evaluates the platform's flop primitive out of order, so a flop fed straight from
+another flop, whose own input comes through logic, takes the new value at the same edge and the
+pair loses a cycle (the MAC's product into the rail's product register did, and every duty came
+out 0). We therefore build the Verilator run with the edge-triggered flop model in
+``dv/gls/nvr_gls_flops.v``, while the reset check keeps the platform's models, which Icarus runs
+correctly. Under ``NVR_GLS`` the trace taps inside the design read zero and the cover module is
+left out, so the model comparison does not run, and the test is judged by the plant window and
+mean, the rail state read over APB, and the PWM, latency and reset monitors. Icarus cannot compile
+the testbench, which uses aggregate initializers and string methods.
 
 What is run and what is not
 ---------------------------
@@ -1304,17 +1128,16 @@ netlist reset from X, one test        ``make gls``        release
 ====================================  ==================  ========
 
 CI runs the self-checking tests only in the coverage build. ``make test`` builds the same tests
-without coverage and is meant for a local run. Both compile the model at ``TEST_CXX_OPT`` and the
-test programs at ``-O0``. Tests marked known still run and are listed with their reasons in the
-README under Known issues.
+without coverage for a local run. Tests marked known still run and are listed with their reasons in
+the README under Known issues.
 
 Some requirements are checked only in part:
 
-* The dither order and the 1/9600 average resolution are checked by the ``nvr_dpwm`` unit bench
-  only. At the top level the model accepts each width within one dither count, and the cover
-  points show only that every dither step is reached.
+* The dither order and the 1/9600 average resolution are checked by the ``nvr_dpwm`` unit
+  testbench only. At the top level the model accepts each width within one dither count, and the
+  cover points show only that every dither step is reached.
 * Load-line droop is checked at the top level by ``droop_and_boost`` alone, with one load line
-  (4096) on the large build. The ``nvr_comp`` unit bench checks droop and boost duties bit for
+  (4096) on the large build. The ``nvr_comp`` unit testbench checks droop and boost duties bit for
   bit, also while boost holds the duty at ``DMIN`` (``boost_at_dmin``).
 * The phase-loss tests check the two-period and four-period bounds and print no time.
 * The layout covers the small build unit by unit, so a path between units is timed only against
