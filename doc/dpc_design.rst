@@ -36,7 +36,7 @@ Units
 Unit          Contents
 ============  ===============================================================================
 nvr_dpc_sense     input registers, trim, emergency states, warn runs, timeouts, lowest margins
-nvr_dpc_droop     previous level, emergency and warn holds, ceilings, event counts, alert
+nvr_dpc_droop     previous level, emergency and warn holds, sensor-lost ceiling, counts, alert
 nvr_dpc_clock     target, emergency ratio, effective ratio, accumulator, enable, gates, edge counts
 nvr_dpc_meter     window timer, event counters, estimate multiplier, telemetry power, staleness,
                   energy totals, the publish strobe
@@ -64,7 +64,8 @@ lowest[s]             sense        ``LOWEST[s]``
 lowest_read[s]        ctrl         pulse in the first access cycle of a ``LOWEST[s]`` read
 lost_clear[s]         ctrl         pulse in the second access cycle of an accepted clear
 emerg_entry[d]        droop        ``entry(k)``, combinational from ``L(k)`` and ``L_p``
-droop_ceiling[d]      droop        the droop ceiling from ``H_e`` and ``H_w``
+emerg_held[d]         droop        ``H_e``, the clock unit applies ``EMERG_RATIO`` while it is set
+warn_held[d]          droop        ``H_w``, the clock unit applies ``WARN_RATIO`` while it is set
 safe_ceiling[d]       droop        ``SAFE_RATIO`` while enabled and ``domain_lost``, else 65536
 emerg_status          droop        pulse in a cycle with an entry in some domain
 warn_status           droop        pulse in a cycle with a warn rise in some domain
@@ -93,7 +94,11 @@ sense unit adjusts by the offset when the settings move, so the path from the in
 the enable register is one 8-bit compare per sensor, the OR over the domain, the entry and skip
 logic, and the enable register. The gate latch then closes on the next low phase of the clock.
 
-The normal ceiling path (hold, six-way minimum, floor, rise limit) is two register stages deep.
+The normal ceiling path (hold, minimum, floor, rise limit) is two register stages deep. The
+held droop ratios enter the clock unit's minimum as candidates masked by their hold flags, as the
+throttle and peak ratios do, so no compare sits ahead of the minimum. Only the cap ratio is
+limited to 65536, which is enough because it is always present, and the floor of 1024 is applied
+once after the minimum.
 To make the first withheld edge and the edges after it exact, the clock unit keeps ``R_e``, the
 ratio an emergency would take, in a register updated every cycle. An entry loads it into the
 effective ratio, and the override flag stops the rise logic from undoing it with the stale
@@ -114,8 +119,9 @@ accumulator with one guard word that saturates at the end. Leakage terms follow 
 The large build has 32 products and 4 leakage terms, so the estimate is ready about 40 cycles
 after the window end. The telemetry power uses a small multiplier of its own per sample, a 40-bit
 sum of the latest power per rail over the window's cycles, and a scale multiply per rail after the
-window end. The limit unit then updates the two averages and
-margins in a few cycles, and the cap unit runs its two gain products and the integrator update.
+window end. The limit unit then updates the two averages and margins in nine cycles, with each
+49-bit add split into two halves and a registered carry, and the cap unit runs its two gain
+products and the integrator update.
 Every result waits in a staging register until the publish strobe, 128 cycles after the window
 end, so the results move together and the window is far shorter than any gap between windows.
 

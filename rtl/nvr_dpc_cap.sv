@@ -31,6 +31,9 @@ module nvr_dpc_cap
 
   localparam int HALF_W = MARGIN_W / 2;
   localparam int PARTIAL_W = GAIN_W + HALF_W + 1;
+  localparam int QUARTER_W = MARGIN_W / 4;
+  localparam int QUARTER_PRODUCT_W = GAIN_W + QUARTER_W + 1;
+  localparam int NUM_QUARTERS = 4;
   localparam int SUM_W = INTEGRATOR_W + 1;
   localparam int WHOLE_W = SUM_W - INTEGRATOR_FRAC;
   localparam logic signed [INTEGRATOR_W-1:0] INTEGRATOR_ONE =
@@ -39,15 +42,15 @@ module nvr_dpc_cap
 
   // Steps after the margin, named by the register that loads at the end of the step
   localparam int STEP_GAIN_I = 0;
-  localparam int STEP_P = 2;
-  localparam int STEP_Q = 3;
-  localparam int STEP_SUM = 4;
-  localparam int STEP_WINDUP = 5;
-  localparam int STEP_CANDIDATE = 6;
-  localparam int STEP_INTEGRATOR = 7;
-  localparam int STEP_OUTPUT = 8;
-  localparam int STEP_RATIO = 9;
-  localparam int STEPS = 10;
+  localparam int STEP_P = 3;
+  localparam int STEP_Q = 4;
+  localparam int STEP_SUM = 5;
+  localparam int STEP_WINDUP = 6;
+  localparam int STEP_CANDIDATE = 7;
+  localparam int STEP_INTEGRATOR = 8;
+  localparam int STEP_OUTPUT = 9;
+  localparam int STEP_RATIO = 10;
+  localparam int STEPS = 11;
 
   logic capping_off;
 
@@ -72,11 +75,12 @@ module nvr_dpc_cap
   end
 
   // Multiplier registers carry no reset because the steps qualify them.
-  logic signed [   GAIN_W-1:0] gain_r;
-  logic signed [ MARGIN_W-1:0] operand_r;
-  logic signed [PARTIAL_W-1:0] partial_low_r;
-  logic signed [PARTIAL_W-1:0] partial_high_r;
-  logic signed [PRODUCT_W-1:0] product_r;
+  logic signed [           GAIN_W-1:0] gain_r;
+  logic signed [         MARGIN_W-1:0] operand_r;
+  logic signed [QUARTER_PRODUCT_W-1:0] quarter_r      [NUM_QUARTERS];
+  logic signed [        PARTIAL_W-1:0] partial_low_r;
+  logic signed [        PARTIAL_W-1:0] partial_high_r;
+  logic signed [        PRODUCT_W-1:0] product_r;
 
   always_ff @(posedge i_clk) begin
     if (i_margin_valid) begin
@@ -87,11 +91,18 @@ module nvr_dpc_cap
     end
   end
 
-  // Partial products and their sum, free running on held operands
+  // Partial products and their sums, free running on held operands. A 16 by 17 product does not
+  // fit one cycle at the slow corner, so the margin is taken a byte at a time and the bytes are
+  // paired in the next stage.
   always_ff @(posedge i_clk) begin
-    partial_low_r  <= gain_r * $signed({1'b0, operand_r[HALF_W-1:0]});
-    partial_high_r <= gain_r * $signed(operand_r[MARGIN_W-1:HALF_W]);
-    product_r      <= PRODUCT_W'(partial_low_r) + (PRODUCT_W'(partial_high_r) <<< HALF_W);
+    for (int i = 0; i < NUM_QUARTERS - 1; i++) begin
+      quarter_r[i] <= gain_r * $signed({1'b0, operand_r[i*QUARTER_W+:QUARTER_W]});
+    end
+    quarter_r[NUM_QUARTERS-1] <= gain_r * $signed(operand_r[MARGIN_W-1-:QUARTER_W]);
+
+    partial_low_r <= PARTIAL_W'(quarter_r[0]) + (PARTIAL_W'(quarter_r[1]) <<< QUARTER_W);
+    partial_high_r <= PARTIAL_W'(quarter_r[2]) + (PARTIAL_W'(quarter_r[3]) <<< QUARTER_W);
+    product_r <= PRODUCT_W'(partial_low_r) + (PRODUCT_W'(partial_high_r) <<< HALF_W);
   end
 
   // Controller
@@ -246,7 +257,12 @@ module nvr_dpc_cap
   a_product_p :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_r[STEP_P] |-> product_r == PRODUCT_W'(operand_r) * PRODUCT_W'($past(
-      i_kp, 3
+      i_kp, 4
+  )));
+  a_product_q :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[STEP_Q] |-> product_r == PRODUCT_W'(operand_r) * PRODUCT_W'($past(
+      i_ki, 4
   )));
 `endif
 

@@ -1,9 +1,10 @@
-// Ratio and edge generator of one clock domain. The six ceilings are bounded to 1024..65536 and
-// reduced to the target T in one level of pairwise compares, with EMERG_RATIO as a seventh
-// candidate for the emergency ratio R_e. The effective ratio R falls to T at once and climbs one
-// step per ramp interval, and a 16-bit phase accumulator adds R every cycle and enables the next
-// edge on its carry. The emergency entry comes late in the cycle, so every register it touches
-// has both next values ready and the entry only picks one of them.
+// Ratio and edge generator of one clock domain. The ceilings are reduced to the target T in one
+// level of pairwise compares, the held droop ratios, throttle and peak taking part only while
+// they apply, and EMERG_RATIO joins them as one more candidate for the emergency ratio R_e. The
+// effective ratio R falls to T at once and climbs one step per ramp interval, and a 16-bit phase
+// accumulator adds R every cycle and enables the next edge on its carry. The emergency entry
+// comes late in the cycle, so every register it touches has both next values ready and the
+// entry only picks one of them.
 module nvr_dpc_clock_domain
   import nvr_dpc_pkg::*;
 (
@@ -14,6 +15,7 @@ module nvr_dpc_clock_domain
     input logic                       i_enable,
     input logic [        RATIO_W-1:0] i_sw_ratio,
     input logic [        RATIO_W-1:0] i_emerg_ratio,
+    input logic [        RATIO_W-1:0] i_warn_ratio,
     input logic [        RATIO_W-1:0] i_ramp_step,
     input logic [RAMP_INTERVAL_W-1:0] i_ramp_interval,
     input logic [        RATIO_W-1:0] i_throttle_ratio,
@@ -21,7 +23,8 @@ module nvr_dpc_clock_domain
 
     // Ceilings from the other units
     input logic [RATIO_W-1:0] i_cap_ratio,
-    input logic [RATIO_W-1:0] i_droop_ceiling,
+    input logic               i_emerg_held,
+    input logic               i_warn_held,
     input logic [RATIO_W-1:0] i_safe_ceiling,
     input logic               i_throttle_active,
     input logic               i_peak_active,
@@ -38,13 +41,14 @@ module nvr_dpc_clock_domain
 
   localparam int CEIL_SW = 0;
   localparam int CEIL_CAP = 1;
-  localparam int CEIL_DROOP = 2;
-  localparam int CEIL_SAFE = 3;
-  localparam int CEIL_THROTTLE = 4;
-  localparam int CEIL_PEAK = 5;
-  localparam int CEIL_EMERG = 6;
-  localparam int NUM_CEILINGS = 6;
-  localparam int NUM_CANDIDATES = 7;
+  localparam int CEIL_EMERG_HOLD = 2;
+  localparam int CEIL_WARN_HOLD = 3;
+  localparam int CEIL_SAFE = 4;
+  localparam int CEIL_THROTTLE = 5;
+  localparam int CEIL_PEAK = 6;
+  localparam int CEIL_EMERG = 7;
+  localparam int NUM_CEILINGS = 7;
+  localparam int NUM_CANDIDATES = 8;
   localparam int SEGMENT_W = 16;
   localparam int NUM_SEGMENTS = WIDE_W / SEGMENT_W;
   localparam logic [RATIO_W-1:0] ONE = RATIO_W'(RATIO_ONE);
@@ -52,19 +56,12 @@ module nvr_dpc_clock_domain
   localparam logic [SEGMENT_W-1:0] SEGMENT_FULL = '1;
   localparam logic [SEGMENT_W-1:0] SEGMENT_NEAR_FULL = SEGMENT_FULL - 1'b1;
 
-  // Values above 65536 act as 65536, and the floor applies to every ceiling
-  function automatic logic [RATIO_W-1:0] bounded(input logic [RATIO_W-1:0] value);
-    if (value[RATIO_W-1]) begin
-      return ONE;
-    end else if (value < FLOOR) begin
-      return FLOOR;
-    end
-    return value;
-  endfunction
-
   // Ceilings
   logic [ NUM_CANDIDATES-1:0][       RATIO_W-1:0] candidate;
   logic [ NUM_CANDIDATES-1:0]                     present;
+  logic [ NUM_CANDIDATES-1:0]                     below_floor;
+  logic                                           target_floor;
+  logic                                           emerg_floor;
   logic [ NUM_CANDIDATES-1:0][NUM_CANDIDATES-1:0] wins;
   logic [ NUM_CANDIDATES-1:0][NUM_CANDIDATES-1:0] beats;
   logic [   NUM_CEILINGS-1:0]                     target_pick;
@@ -115,23 +112,36 @@ module nvr_dpc_clock_domain
   logic [        RATIO_W-1:0]                     trace_ratio_r;
   logic [        RATIO_W-1:0]                     previous_r;
 
-  // Ceiling candidates
-  assign candidate[CEIL_SW] = bounded(i_sw_ratio);
-  assign candidate[CEIL_CAP] = bounded(i_cap_ratio);
-  assign candidate[CEIL_DROOP] = bounded(i_droop_ceiling);
-  assign candidate[CEIL_SAFE] = bounded(i_safe_ceiling);
-  assign candidate[CEIL_THROTTLE] = bounded(i_throttle_ratio);
-  assign candidate[CEIL_PEAK] = bounded(i_peak_ratio);
-  assign candidate[CEIL_EMERG] = bounded(i_emerg_ratio);
+  // Ceiling candidates. Only the cap ratio is limited to 65536. It is always present, so no other
+  // candidate needs the limit.
+  assign candidate[CEIL_SW] = i_sw_ratio;
+  assign candidate[CEIL_CAP] = i_cap_ratio[RATIO_W-1] ? ONE : i_cap_ratio;
+  assign candidate[CEIL_EMERG_HOLD] = i_emerg_ratio;
+  assign candidate[CEIL_WARN_HOLD] = i_warn_ratio;
+  assign candidate[CEIL_SAFE] = i_safe_ceiling;
+  assign candidate[CEIL_THROTTLE] = i_throttle_ratio;
+  assign candidate[CEIL_PEAK] = i_peak_ratio;
+  assign candidate[CEIL_EMERG] = i_emerg_ratio;
 
-  // An inactive throttle or peak ceiling is masked in the picks instead of being replaced by
-  // 65536 ahead of the compares, which keeps its flag off the compare path. The software ceiling
-  // is always present, so exactly one candidate is picked.
+  // A ceiling that does not apply is masked in the picks instead of being replaced by 65536
+  // ahead of the compares, which keeps its flag off the compare path. The software ceiling is
+  // always present, so exactly one candidate is picked.
   always_comb begin
     present = '1;
+    present[CEIL_EMERG_HOLD] = i_emerg_held;
+    present[CEIL_WARN_HOLD] = i_warn_held;
     present[CEIL_THROTTLE] = i_throttle_active;
     present[CEIL_PEAK] = i_peak_active;
   end
+
+  // The floor of 1024 applies once, after the minimum. Whether some present candidate is below
+  // it is known in parallel with the compares.
+  for (genvar i = 0; i < NUM_CANDIDATES; i++) begin : g_floor
+    assign below_floor[i] = present[i] && (candidate[i] < FLOOR);
+  end
+
+  assign target_floor = |below_floor[NUM_CEILINGS-1:0];
+  assign emerg_floor  = |below_floor;
 
   // Pairwise compares, ties to the lower index
   for (genvar i = 0; i < NUM_CANDIDATES; i++) begin : g_row
@@ -155,13 +165,13 @@ module nvr_dpc_clock_domain
   end
 
   always_comb begin
-    target_nxt = '0;
-    emerg_nxt  = '0;
+    target_nxt = target_floor ? FLOOR : '0;
+    emerg_nxt  = emerg_floor ? FLOOR : '0;
     for (int i = 0; i < NUM_CANDIDATES; i++) begin
       if (i < NUM_CEILINGS) begin
-        target_nxt |= {RATIO_W{target_pick[i]}} & candidate[i];
+        target_nxt |= {RATIO_W{target_pick[i] && !target_floor}} & candidate[i];
       end
-      emerg_nxt |= {RATIO_W{emerg_pick[i]}} & candidate[i];
+      emerg_nxt |= {RATIO_W{emerg_pick[i] && !emerg_floor}} & candidate[i];
     end
   end
 
@@ -293,6 +303,16 @@ module nvr_dpc_clock_domain
 
 `ifndef SYNTHESIS
   localparam int GAP_W = 8;
+
+  // Ceiling as it acts, from 1024 to 65536
+  function automatic logic [RATIO_W-1:0] bounded(input logic [RATIO_W-1:0] value);
+    if (value > ONE) begin
+      return ONE;
+    end else if (value < FLOOR) begin
+      return FLOOR;
+    end
+    return value;
+  endfunction
   localparam logic [GAP_W-1:0] GAP_LIMIT = GAP_W'(63);
   localparam logic [GAP_W-1:0] SKIP_GAP_LIMIT = GAP_W'(127);
 
@@ -324,6 +344,18 @@ module nvr_dpc_clock_domain
   a_target_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       target_r >= FLOOR && target_r <= ONE && emerg_r >= FLOOR && emerg_r <= target_r);
+
+  // Held droop ratios and the cap bound the target
+  a_emerg_hold_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_emerg_held |-> target_nxt <= bounded(
+      i_emerg_ratio
+  ));
+  a_warn_hold_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_warn_held |-> target_nxt <= bounded(
+      i_warn_ratio
+  ));
+  a_cap_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) target_nxt <= bounded(i_cap_ratio));
 
   // Never above the target of the cycle before while enabled
   a_ratio_under_target :

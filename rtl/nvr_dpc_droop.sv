@@ -1,7 +1,9 @@
-// DPC droop response of each domain: entries, holds, ceilings, event counts and the alert
+// DPC droop response of each domain: entries, holds, the sensor-lost ceiling, event counts and
+// the alert
 //
 // An emergency or warn level loads its hold counter with HOLD, and the hold keeps the domain's
-// droop ceiling for HOLD cycles after the level goes away. The entry is the rise of the emergency
+// droop ceiling for HOLD cycles after the level goes away. The clock unit takes the two hold
+// flags and applies EMERG_RATIO and WARN_RATIO itself. The entry is the rise of the emergency
 // level against the previous level and goes straight to the clock unit's forced skip, so it stays
 // combinational. Disabling the DPC clears the holds and the previous level.
 module nvr_dpc_droop
@@ -13,11 +15,9 @@ module nvr_dpc_droop
     input logic i_rst_n,
 
     // Active settings
-    input logic                                i_enable,
-    input logic [NUM_DOMAINS-1:0][RATIO_W-1:0] i_emerg_ratio,
-    input logic [NUM_DOMAINS-1:0][RATIO_W-1:0] i_warn_ratio,
-    input logic [NUM_DOMAINS-1:0][ HOLD_W-1:0] i_hold,
-    input logic [    RATIO_W-1:0]              i_safe_ratio,
+    input logic                               i_enable,
+    input logic [NUM_DOMAINS-1:0][HOLD_W-1:0] i_hold,
+    input logic [    RATIO_W-1:0]             i_safe_ratio,
 
     // Sensor levels
     input logic [NUM_DOMAINS-1:0] i_emerg_level,
@@ -26,7 +26,6 @@ module nvr_dpc_droop
 
     // Response
     output logic [NUM_DOMAINS-1:0]                o_emerg_entry,
-    output logic [NUM_DOMAINS-1:0][  RATIO_W-1:0] o_droop_ceiling,
     output logic [NUM_DOMAINS-1:0][  RATIO_W-1:0] o_safe_ceiling,
     output logic [NUM_DOMAINS-1:0]                o_emerg_held,
     output logic [NUM_DOMAINS-1:0]                o_warn_held,
@@ -38,6 +37,8 @@ module nvr_dpc_droop
 );
 
   localparam logic [RATIO_W-1:0] FULL_RATIO = RATIO_W'(RATIO_ONE);
+  localparam int EVENT_HALF_W = COUNTER_W / 2;
+  localparam logic [EVENT_HALF_W-1:0] HALF_NEAR_FULL = {{(EVENT_HALF_W - 1) {1'b1}}, 1'b0};
 
   // Ratio settings above 65536 act as 65536
   function automatic logic [RATIO_W-1:0] ratio_limit(input logic [RATIO_W-1:0] ratio);
@@ -59,12 +60,9 @@ module nvr_dpc_droop
   logic [NUM_DOMAINS-1:0][   HOLD_W-1:0] warn_timer_nxt;
   logic                                  alert_r;
 
-  // Ceilings
-  logic [NUM_DOMAINS-1:0][  RATIO_W-1:0] emerg_ceiling;
-  logic [NUM_DOMAINS-1:0][  RATIO_W-1:0] warn_ceiling;
-
   // Counts
   logic [NUM_DOMAINS-1:0][COUNTER_W-1:0] emerg_events_r;
+  logic [NUM_DOMAINS-1:0]                emerg_low_full_r;
   logic [NUM_DOMAINS-1:0][COUNTER_W-1:0] warn_events_r;
 
   // Entries and warn rises
@@ -100,15 +98,16 @@ module nvr_dpc_droop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      emerg_prev_r   <= '0;
-      warn_prev_r    <= '0;
-      emerg_held_r   <= '0;
-      emerg_timer_r  <= '0;
-      warn_held_r    <= '0;
-      warn_timer_r   <= '0;
-      alert_r        <= 1'b0;
-      emerg_events_r <= '0;
-      warn_events_r  <= '0;
+      emerg_prev_r     <= '0;
+      warn_prev_r      <= '0;
+      emerg_held_r     <= '0;
+      emerg_timer_r    <= '0;
+      warn_held_r      <= '0;
+      warn_timer_r     <= '0;
+      alert_r          <= 1'b0;
+      emerg_events_r   <= '0;
+      emerg_low_full_r <= '0;
+      warn_events_r    <= '0;
     end else begin
       emerg_prev_r  <= i_enable ? i_emerg_level : '0;
       warn_prev_r   <= i_enable ? i_warn_level : '0;
@@ -117,9 +116,18 @@ module nvr_dpc_droop
       warn_held_r   <= warn_held_nxt;
       warn_timer_r  <= warn_timer_nxt;
       alert_r       <= |emerg_held_nxt;
+
+      // The entry comes late in the cycle, so the emergency count is kept in two halves and a
+      // registered all-ones flag of the lower half carries into the upper one.
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         if (o_emerg_entry[d]) begin
-          emerg_events_r[d] <= emerg_events_r[d] + COUNTER_W'(1);
+          emerg_events_r[d][EVENT_HALF_W-1:0] <= emerg_events_r[d][EVENT_HALF_W-1:0] +
+              EVENT_HALF_W'(1);
+          emerg_low_full_r[d] <= emerg_events_r[d][EVENT_HALF_W-1:0] == HALF_NEAR_FULL;
+          if (emerg_low_full_r[d]) begin
+            emerg_events_r[d][COUNTER_W-1:EVENT_HALF_W] <=
+                emerg_events_r[d][COUNTER_W-1:EVENT_HALF_W] + EVENT_HALF_W'(1);
+          end
         end
         if (warn_rise[d]) begin
           warn_events_r[d] <= warn_events_r[d] + COUNTER_W'(1);
@@ -134,13 +142,9 @@ module nvr_dpc_droop
   assign o_warn_events  = warn_events_r;
   assign o_droop_alert  = alert_r;
 
-  // Droop and sensor-lost ceilings
+  // Sensor-lost ceiling
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      emerg_ceiling[d] = emerg_held_r[d] ? ratio_limit(i_emerg_ratio[d]) : FULL_RATIO;
-      warn_ceiling[d] = warn_held_r[d] ? ratio_limit(i_warn_ratio[d]) : FULL_RATIO;
-      o_droop_ceiling[d] = (warn_ceiling[d] < emerg_ceiling[d]) ? warn_ceiling[d] :
-          emerg_ceiling[d];
       o_safe_ceiling[d] = (i_enable && i_domain_lost[d]) ? ratio_limit(i_safe_ratio) : FULL_RATIO;
     end
   end
@@ -181,16 +185,9 @@ module nvr_dpc_droop
         i_hold[d]
     ));
 
-    // Ceilings never exceed every edge, and the droop ceiling sits at or below each held ratio
+    // The sensor-lost ceiling never exceeds every edge
     a_ceiling_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_droop_ceiling[d] <= FULL_RATIO && o_safe_ceiling[d] <= FULL_RATIO);
-    a_emerg_ceiling :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        emerg_held_r[d] |-> o_droop_ceiling[d] <= i_emerg_ratio[d]);
-    a_warn_ceiling :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        warn_held_r[d] |-> o_droop_ceiling[d] <= i_warn_ratio[d]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_safe_ceiling[d] <= FULL_RATIO);
 
     // Each entry counts once
     a_entry_count :
@@ -198,6 +195,9 @@ module nvr_dpc_droop
         o_emerg_entry[d] |=> emerg_events_r[d] == $past(
         emerg_events_r[d]
     ) + COUNTER_W'(1));
+    a_low_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        emerg_low_full_r[d] == (&emerg_events_r[d][EVENT_HALF_W-1:0]));
     a_entry_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_emerg_entry[d] |=> $stable(
         emerg_events_r[d]

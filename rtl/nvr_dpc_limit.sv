@@ -69,13 +69,20 @@ module nvr_dpc_limit
 
   // Pipeline stages, each loaded one cycle after the one before
   localparam int STAGE_SOURCE = 0;
-  localparam int STAGE_DIFF = 1;
-  localparam int STAGE_STEP = 2;
-  localparam int STAGE_AVERAGE = 3;
-  localparam int STAGE_SPREAD = 4;
-  localparam int STAGE_MARGIN = 5;
-  localparam int STAGE_CONTROL = 6;
-  localparam int STAGES = 7;
+  localparam int STAGE_DIFF_LOW = 1;
+  localparam int STAGE_DIFF = 2;
+  localparam int STAGE_STEP = 3;
+  localparam int STAGE_AVERAGE_LOW = 4;
+  localparam int STAGE_AVERAGE = 5;
+  localparam int STAGE_SPREAD = 6;
+  localparam int STAGE_MARGIN = 7;
+  localparam int STAGE_CONTROL = 8;
+  localparam int STAGES = 9;
+
+  // Halves of the split adds
+  localparam int LOW_W = AVG_W / 2;
+  localparam int DIFF_HIGH_W = DIFF_W - LOW_W;
+  localparam int AVG_HIGH_W = AVG_W - LOW_W;
 
   // Settings of each limit, index 0 is PL1
   logic [NUM_LIMITS-1:0]               limit_en;
@@ -135,14 +142,16 @@ module nvr_dpc_limit
   end
 
   // Averages
-  logic        [      AVG_W-1:0] average_r     [NUM_LIMITS];
-  logic        [      TAU_W-1:0] average_shift [NUM_LIMITS];
-  logic        [REMAINDER_W-1:0] remainder_mask[NUM_LIMITS];
-  logic        [   ENERGY_W-1:0] source_r      [NUM_LIMITS];
-  logic signed [     DIFF_W-1:0] diff_r        [NUM_LIMITS];
-  logic signed [     DIFF_W-1:0] step_r        [NUM_LIMITS];
+  logic        [      AVG_W-1:0] average_r       [NUM_LIMITS];
+  logic        [      TAU_W-1:0] average_shift   [NUM_LIMITS];
+  logic        [REMAINDER_W-1:0] remainder_mask  [NUM_LIMITS];
+  logic        [   ENERGY_W-1:0] source_r        [NUM_LIMITS];
+  logic signed [     DIFF_W-1:0] diff_r          [NUM_LIMITS];
+  logic        [ NUM_LIMITS-1:0] diff_borrow_r;
+  logic signed [     DIFF_W-1:0] step_r          [NUM_LIMITS];
   logic        [ NUM_LIMITS-1:0] round_up_r;
-  logic        [      AVG_W-1:0] average_next_r[NUM_LIMITS];
+  logic        [      AVG_W-1:0] average_next_r  [NUM_LIMITS];
+  logic        [ NUM_LIMITS-1:0] average_carry_r;
   logic                          energy_peak_r;
 
   // A restart shifts by 0, which adds the whole difference and lands exactly on S << 16.
@@ -150,6 +159,20 @@ module nvr_dpc_limit
     for (int i = 0; i < NUM_LIMITS; i++) begin
       average_shift[i]  = restart_r ? '0 : limit_shift[i];
       remainder_mask[i] = ~({REMAINDER_W{1'b1}} << average_shift[i]);
+    end
+  end
+
+  // Operand halves. The source and the published average stay put for the whole computation, so
+  // the high half of each add reads them again one cycle after the low half.
+  logic [      LOW_W-1:0] source_low    [NUM_LIMITS];
+  logic [DIFF_HIGH_W-1:0] source_high   [NUM_LIMITS];
+  logic [DIFF_HIGH_W-1:0] average_invert[NUM_LIMITS];
+
+  always_comb begin
+    for (int i = 0; i < NUM_LIMITS; i++) begin
+      source_low[i]     = {source_r[i][LOW_W-AVG_FRAC-1:0], AVG_FRAC'(0)};
+      source_high[i]    = DIFF_HIGH_W'(source_r[i][ENERGY_W-1:LOW_W-AVG_FRAC]);
+      average_invert[i] = ~DIFF_HIGH_W'(average_r[i][AVG_W-1:LOW_W]);
     end
   end
 
@@ -185,7 +208,9 @@ module nvr_dpc_limit
         spread_r[i]       <= '0;
         margin_next_r[i]  <= '0;
       end
+      diff_borrow_r    <= '0;
       round_up_r       <= '0;
+      average_carry_r  <= '0;
       energy_peak_r    <= 1'b0;
       saturated_r      <= 1'b0;
       control_margin_r <= '0;
@@ -198,10 +223,20 @@ module nvr_dpc_limit
         energy_peak_r <= i_peak_energy_en && (i_estimate > i_peak_energy);
       end
 
-      // Difference to the average
+      // Difference to the average, low half with its borrow
       if (stage_r[STAGE_SOURCE]) begin
         for (int i = 0; i < NUM_LIMITS; i++) begin
-          diff_r[i] <= DIFF_W'({source_r[i], AVG_FRAC'(0)}) - DIFF_W'(average_r[i]);
+          {diff_borrow_r[i], diff_r[i][LOW_W-1:0]} <= {1'b0, source_low[i]} -
+              {1'b0, average_r[i][LOW_W-1:0]};
+        end
+      end
+
+      // High half as source + ~average + !borrow. The carry enters below bit 0 of both operands,
+      // so it becomes the carry in of one adder instead of a second adder in series.
+      if (stage_r[STAGE_DIFF_LOW]) begin
+        for (int i = 0; i < NUM_LIMITS; i++) begin
+          diff_r[i][DIFF_W-1:LOW_W] <= DIFF_HIGH_W'(({source_high[i], !diff_borrow_r[i]} +
+              {average_invert[i], !diff_borrow_r[i]}) >> 1);
         end
       end
 
@@ -214,12 +249,21 @@ module nvr_dpc_limit
         end
       end
 
-      // New average. The round-up enters below bit 0 of both operands, so it becomes the carry
-      // in of the one wide adder instead of a second adder in series.
+      // New average, low half with the round-up as its carry in
       if (stage_r[STAGE_STEP]) begin
         for (int i = 0; i < NUM_LIMITS; i++) begin
-          average_next_r[i] <= AVG_W'(({DIFF_W'(average_r[i]), round_up_r[i]} +
-              {step_r[i], round_up_r[i]}) >> 1);
+          {average_carry_r[i], average_next_r[i][LOW_W-1:0]} <= (LOW_W + 1)'((
+              {1'b0, average_r[i][LOW_W-1:0], round_up_r[i]} +
+              {1'b0, step_r[i][LOW_W-1:0], round_up_r[i]}) >> 1);
+        end
+      end
+
+      // High half
+      if (stage_r[STAGE_AVERAGE_LOW]) begin
+        for (int i = 0; i < NUM_LIMITS; i++) begin
+          average_next_r[i][AVG_W-1:LOW_W] <= AVG_HIGH_W'((
+              {average_r[i][AVG_W-1:LOW_W], average_carry_r[i]} +
+              {step_r[i][AVG_W-1:LOW_W], average_carry_r[i]}) >> 1);
         end
       end
 
@@ -354,6 +398,16 @@ module nvr_dpc_limit
 
   // The average moves toward the source and never past it
   for (genvar i = 0; i < NUM_LIMITS; i++) begin : g_average_check
+    // Split adds against the full width
+    a_diff_split :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stage_r[STAGE_DIFF] |->
+        diff_r[i] == DIFF_W'({source_r[i], AVG_FRAC'(0)}) - DIFF_W'(average_r[i]));
+    a_average_split :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stage_r[STAGE_AVERAGE] |->
+        average_next_r[i] == AVG_W'(DIFF_W'(average_r[i]) + step_r[i] + DIFF_W'(round_up_r[i])));
+
     a_average_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
         stage_r[STAGE_AVERAGE] |->

@@ -210,20 +210,24 @@ module nvr_dpc_meter_estimate
     product_r <= ENERGY_W'(partial_low_r) + (ENERGY_W'(partial_high_r) << HALF_W);
   end
 
-  // Accumulator with a sticky carry
+  // Accumulator with a sticky carry. The first term is loaded after the adder rather than
+  // added to a zeroed sum, which keeps the first flag off the carry chain.
   logic [ENERGY_W-1:0] sum_r;
   logic                carry_r;
   logic [  ENERGY_W:0] sum_nxt;
 
-  assign sum_nxt = {1'b0, product_first_r ? ENERGY_W'(0) : sum_r} + {1'b0, product_r};
+  assign sum_nxt = {1'b0, sum_r} + {1'b0, product_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_r   <= '0;
       carry_r <= 1'b0;
+    end else if (product_valid_r && product_first_r) begin
+      sum_r   <= product_r;
+      carry_r <= 1'b0;
     end else if (product_valid_r) begin
       sum_r   <= sum_nxt[ENERGY_W-1:0];
-      carry_r <= sum_nxt[ENERGY_W] || (carry_r && !product_first_r);
+      carry_r <= sum_nxt[ENERGY_W] || carry_r;
     end
   end
 
@@ -274,6 +278,29 @@ module nvr_dpc_meter_estimate
     endproperty
     a_count_no_wrap :
     assert property (p_count_no_wrap);
+  end
+
+  // Each snapshot holds exactly the events sampled in its own window
+  logic [NUM_WEIGHTS-1:0][EVENT_COUNT_W-1:0] window_events_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable || i_window_end) begin
+      window_events_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_WEIGHTS; i++) begin
+        window_events_r[i] <= window_events_r[i] + EVENT_COUNT_W'(hit_nxt[i]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_WEIGHTS; i++) begin : g_snapshot_check
+    property p_snapshot_count;
+      @(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> ##2 snapshot_r[i] == $past(
+          window_events_r[i] + EVENT_COUNT_W'(hit_nxt[i]), 2
+      );
+    endproperty
+    a_snapshot_count :
+    assert property (p_snapshot_count);
   end
 `endif
 

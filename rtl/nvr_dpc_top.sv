@@ -26,7 +26,7 @@ module nvr_dpc_top
     output logic [NUM_DOMAINS-1:0] o_domain_clk,
 
     // Droop sensors
-    input logic [NUM_DOMAINS*SENSORS_PER_DOMAIN-1:0]        i_sensor_valid,
+    input logic [       NUM_DOMAINS*SENSORS_PER_DOMAIN-1:0] i_sensor_valid,
     input logic [NUM_DOMAINS*SENSORS_PER_DOMAIN*CODE_W-1:0] i_sensor_code,
 
     // Activity events, launched by the domain clocks
@@ -45,97 +45,96 @@ module nvr_dpc_top
     output logic o_irq,
 
     // Trace
-    output logic [            NUM_DOMAINS-1:0] o_trace_ratio_valid,
-    output logic [    NUM_DOMAINS*RATIO_W-1:0] o_trace_ratio,
-    output logic                               o_trace_window_valid,
-    output logic [               ENERGY_W-1:0] o_trace_window_estimate,
-    output logic [               ENERGY_W-1:0] o_trace_window_measured,
-    output logic [                RATIO_W-1:0] o_trace_window_cap
+    output logic [        NUM_DOMAINS-1:0] o_trace_ratio_valid,
+    output logic [NUM_DOMAINS*RATIO_W-1:0] o_trace_ratio,
+    output logic                           o_trace_window_valid,
+    output logic [           ENERGY_W-1:0] o_trace_window_estimate,
+    output logic [           ENERGY_W-1:0] o_trace_window_measured,
+    output logic [            RATIO_W-1:0] o_trace_window_cap
 );
 
   localparam int NUM_SENSORS = NUM_DOMAINS * SENSORS_PER_DOMAIN;
   localparam int NUM_WEIGHTS = NUM_DOMAINS * NUM_EVENTS;
 
   // Active settings
-  global_cfg_t                                          global_cfg;
-  domain_cfg_t [NUM_DOMAINS-1:0]                        domain_cfg;
-  sensor_cfg_t [NUM_SENSORS-1:0]                        sensor_cfg;
-  logic        [NUM_WEIGHTS-1:0][WEIGHT_W-1:0]          weight;
-  logic        [  NUM_RAILS-1:0][ TELEM_W-1:0]          icc_max;
+  global_cfg_t                                      global_cfg;
+  domain_cfg_t [ NUM_DOMAINS-1:0]                   domain_cfg;
+  sensor_cfg_t [ NUM_SENSORS-1:0]                   sensor_cfg;
+  logic        [ NUM_WEIGHTS-1:0][    WEIGHT_W-1:0] weight;
+  logic        [   NUM_RAILS-1:0][     TELEM_W-1:0] icc_max;
 
-  logic        [NUM_DOMAINS-1:0][ RATIO_W-1:0]          sw_ratio;
-  logic        [NUM_DOMAINS-1:0][  CODE_W-1:0]          emerg_level_cfg;
-  logic        [NUM_DOMAINS-1:0][  CODE_W-1:0]          warn_level_cfg;
-  logic        [NUM_DOMAINS-1:0][WARN_COUNT_W-1:0]      warn_count_cfg;
-  logic        [NUM_DOMAINS-1:0][ RATIO_W-1:0]          emerg_ratio;
-  logic        [NUM_DOMAINS-1:0][ RATIO_W-1:0]          warn_ratio;
-  logic        [NUM_DOMAINS-1:0][  HOLD_W-1:0]          hold;
-  logic        [NUM_DOMAINS-1:0][ENERGY_W-1:0]          leakage;
-  logic        [NUM_SENSORS-1:0][OFFSET_W-1:0]          sensor_offset;
-  logic        [NUM_SENSORS-1:0]                        sensor_mask;
+  logic        [ NUM_DOMAINS-1:0][     RATIO_W-1:0] sw_ratio;
+  logic        [ NUM_DOMAINS-1:0][      CODE_W-1:0] emerg_level_cfg;
+  logic        [ NUM_DOMAINS-1:0][      CODE_W-1:0] warn_level_cfg;
+  logic        [ NUM_DOMAINS-1:0][WARN_COUNT_W-1:0] warn_count_cfg;
+  logic        [ NUM_DOMAINS-1:0][     RATIO_W-1:0] emerg_ratio;
+  logic        [ NUM_DOMAINS-1:0][     RATIO_W-1:0] warn_ratio;
+  logic        [ NUM_DOMAINS-1:0][      HOLD_W-1:0] hold;
+  logic        [ NUM_DOMAINS-1:0][    ENERGY_W-1:0] leakage;
+  logic        [ NUM_SENSORS-1:0][    OFFSET_W-1:0] sensor_offset;
+  logic        [ NUM_SENSORS-1:0]                   sensor_mask;
 
   // Sense to droop
-  logic        [NUM_DOMAINS-1:0]                        emerg_level;
-  logic        [NUM_DOMAINS-1:0]                        warn_level;
-  logic        [NUM_DOMAINS-1:0]                        domain_lost;
-  logic        [NUM_DOMAINS-1:0]                        all_masked;
-  logic        [NUM_SENSORS-1:0]                        lost_bits;
-  logic                                                 lost_set;
-  logic        [NUM_SENSORS-1:0][  CODE_W-1:0]          lowest;
-  logic        [NUM_SENSORS-1:0]                        lowest_read;
-  logic        [NUM_SENSORS-1:0]                        lost_clear;
+  logic        [ NUM_DOMAINS-1:0]                   emerg_level;
+  logic        [ NUM_DOMAINS-1:0]                   warn_level;
+  logic        [ NUM_DOMAINS-1:0]                   domain_lost;
+  logic        [ NUM_DOMAINS-1:0]                   all_masked;
+  logic        [ NUM_SENSORS-1:0]                   lost_bits;
+  logic                                             lost_set;
+  logic        [ NUM_SENSORS-1:0][      CODE_W-1:0] lowest;
+  logic        [ NUM_SENSORS-1:0]                   lowest_read;
+  logic        [ NUM_SENSORS-1:0]                   lost_clear;
 
   // Droop to clock
-  logic        [NUM_DOMAINS-1:0]                        emerg_entry;
-  logic        [NUM_DOMAINS-1:0][ RATIO_W-1:0]          droop_ceiling;
-  logic        [NUM_DOMAINS-1:0][ RATIO_W-1:0]          safe_ceiling;
-  logic        [NUM_DOMAINS-1:0]                        emerg_held;
-  logic        [NUM_DOMAINS-1:0]                        warn_held;
-  logic        [NUM_DOMAINS-1:0][COUNTER_W-1:0]         emerg_events;
-  logic        [NUM_DOMAINS-1:0][COUNTER_W-1:0]         warn_events;
-  logic                                                 emerg_status;
-  logic                                                 warn_status;
+  logic        [ NUM_DOMAINS-1:0]                   emerg_entry;
+  logic        [ NUM_DOMAINS-1:0][     RATIO_W-1:0] safe_ceiling;
+  logic        [ NUM_DOMAINS-1:0]                   emerg_held;
+  logic        [ NUM_DOMAINS-1:0]                   warn_held;
+  logic        [ NUM_DOMAINS-1:0][   COUNTER_W-1:0] emerg_events;
+  logic        [ NUM_DOMAINS-1:0][   COUNTER_W-1:0] warn_events;
+  logic                                             emerg_status;
+  logic                                             warn_status;
 
   // Clock
-  logic        [NUM_DOMAINS-1:0]                        edge_enable;
-  logic        [NUM_DOMAINS-1:0][ RATIO_W-1:0]          ratio;
-  logic        [NUM_DOMAINS-1:0][  WIDE_W-1:0]          edges;
-  logic                                                 throttle_active;
+  logic        [ NUM_DOMAINS-1:0]                   edge_enable;
+  logic        [ NUM_DOMAINS-1:0][     RATIO_W-1:0] ratio;
+  logic        [ NUM_DOMAINS-1:0][      WIDE_W-1:0] edges;
+  logic                                             throttle_active;
 
   // Meter
-  logic                                                 window_end;
-  logic                                                 publish;
-  logic                                                 result_valid;
-  logic        [   ENERGY_W-1:0]                        estimate;
-  logic        [   ENERGY_W-1:0]                        measured;
-  logic                                                 stale;
-  logic                                                 stale_now;
-  logic                                                 stale_status;
-  logic                                                 energy_saturated;
-  logic        [   ENERGY_W-1:0]                        window_estimate;
-  logic        [   ENERGY_W-1:0]                        window_measured;
-  logic        [     WIDE_W-1:0]                        energy_estimate;
-  logic        [     WIDE_W-1:0]                        energy_measured;
-  logic        [     WIDE_W-1:0]                        window_count;
-  logic                                                 sample_valid;
-  logic        [RAIL_INDEX_W-1:0]                       sample_rail;
-  logic        [    TELEM_W-1:0]                        sample_current;
-  logic        [  COUNTER_W-1:0]                        telem_dropped;
-  logic                                                 dropped_status;
+  logic                                             window_end;
+  logic                                             publish;
+  logic                                             result_valid;
+  logic        [    ENERGY_W-1:0]                   estimate;
+  logic        [    ENERGY_W-1:0]                   measured;
+  logic                                             stale;
+  logic                                             stale_now;
+  logic                                             stale_status;
+  logic                                             energy_saturated;
+  logic        [    ENERGY_W-1:0]                   window_estimate;
+  logic        [    ENERGY_W-1:0]                   window_measured;
+  logic        [      WIDE_W-1:0]                   energy_estimate;
+  logic        [      WIDE_W-1:0]                   energy_measured;
+  logic        [      WIDE_W-1:0]                   window_count;
+  logic                                             sample_valid;
+  logic        [RAIL_INDEX_W-1:0]                   sample_rail;
+  logic        [     TELEM_W-1:0]                   sample_current;
+  logic        [   COUNTER_W-1:0]                   telem_dropped;
+  logic                                             dropped_status;
 
   // Limits and cap
-  logic                                                 window_change;
-  logic                                                 margin_valid;
-  logic signed [   MARGIN_W-1:0]                        control_margin;
-  logic        [   ENERGY_W-1:0]                        average1;
-  logic        [   ENERGY_W-1:0]                        average2;
-  logic signed [   MARGIN_W-1:0]                        margin1;
-  logic signed [   MARGIN_W-1:0]                        margin2;
-  logic                                                 margin_saturated;
-  logic                                                 peak_active;
-  logic                                                 peak_status;
-  logic        [    RATIO_W-1:0]                        cap_ratio;
-  logic                                                 cap_status;
+  logic                                             window_change;
+  logic                                             margin_valid;
+  logic signed [    MARGIN_W-1:0]                   control_margin;
+  logic        [    ENERGY_W-1:0]                   average1;
+  logic        [    ENERGY_W-1:0]                   average2;
+  logic signed [    MARGIN_W-1:0]                   margin1;
+  logic signed [    MARGIN_W-1:0]                   margin2;
+  logic                                             margin_saturated;
+  logic                                             peak_active;
+  logic                                             peak_status;
+  logic        [     RATIO_W-1:0]                   cap_ratio;
+  logic                                             cap_status;
 
   // Setting fields per domain and sensor
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain_cfg
@@ -252,26 +251,23 @@ module nvr_dpc_top
   nvr_dpc_droop #(
       .NUM_DOMAINS(NUM_DOMAINS)
   ) u_droop (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_enable       (global_cfg.en),
-      .i_emerg_ratio  (emerg_ratio),
-      .i_warn_ratio   (warn_ratio),
-      .i_hold         (hold),
-      .i_safe_ratio   (global_cfg.safe_ratio),
-      .i_emerg_level  (emerg_level),
-      .i_warn_level   (warn_level),
-      .i_domain_lost  (domain_lost),
-      .o_emerg_entry  (emerg_entry),
-      .o_droop_ceiling(droop_ceiling),
-      .o_safe_ceiling (safe_ceiling),
-      .o_emerg_held   (emerg_held),
-      .o_warn_held    (warn_held),
-      .o_emerg_events (emerg_events),
-      .o_warn_events  (warn_events),
-      .o_emerg_status (emerg_status),
-      .o_warn_status  (warn_status),
-      .o_droop_alert  (o_droop_alert)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (global_cfg.en),
+      .i_hold        (hold),
+      .i_safe_ratio  (global_cfg.safe_ratio),
+      .i_emerg_level (emerg_level),
+      .i_warn_level  (warn_level),
+      .i_domain_lost (domain_lost),
+      .o_emerg_entry (emerg_entry),
+      .o_safe_ceiling(safe_ceiling),
+      .o_emerg_held  (emerg_held),
+      .o_warn_held   (warn_held),
+      .o_emerg_events(emerg_events),
+      .o_warn_events (warn_events),
+      .o_emerg_status(emerg_status),
+      .o_warn_status (warn_status),
+      .o_droop_alert (o_droop_alert)
   );
 
   nvr_dpc_clock #(
@@ -282,12 +278,14 @@ module nvr_dpc_top
       .i_enable           (global_cfg.en),
       .i_sw_ratio         (sw_ratio),
       .i_emerg_ratio      (emerg_ratio),
+      .i_warn_ratio       (warn_ratio),
       .i_ramp_step        (global_cfg.ramp_step),
       .i_ramp_interval    (global_cfg.ramp_interval),
       .i_throttle_ratio   (global_cfg.throttle_ratio),
       .i_peak_ratio       (global_cfg.peak_ratio),
       .i_cap_ratio        (cap_ratio),
-      .i_droop_ceiling    (droop_ceiling),
+      .i_emerg_held       (emerg_held),
+      .i_warn_held        (warn_held),
       .i_safe_ceiling     (safe_ceiling),
       .i_throttle_active  (throttle_active),
       .i_peak_active      (peak_active),

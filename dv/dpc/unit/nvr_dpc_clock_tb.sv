@@ -25,12 +25,14 @@ module nvr_dpc_clock_tb
   logic                                        enable;
   logic [        NUM_DOMAINS-1:0][RATIO_W-1:0] sw_ratio;
   logic [        NUM_DOMAINS-1:0][RATIO_W-1:0] emerg_ratio;
+  logic [        NUM_DOMAINS-1:0][RATIO_W-1:0] warn_ratio;
   logic [            RATIO_W-1:0]              ramp_step;
   logic [    RAMP_INTERVAL_W-1:0]              ramp_interval;
   logic [            RATIO_W-1:0]              throttle_ratio;
   logic [            RATIO_W-1:0]              peak_ratio;
   logic [            RATIO_W-1:0]              cap_ratio;
-  logic [        NUM_DOMAINS-1:0][RATIO_W-1:0] droop_ceiling;
+  logic [        NUM_DOMAINS-1:0]              emerg_held;
+  logic [        NUM_DOMAINS-1:0]              warn_held;
   logic [        NUM_DOMAINS-1:0][RATIO_W-1:0] safe_ceiling;
   logic                                        throttle_active;
   logic                                        peak_active;
@@ -50,12 +52,14 @@ module nvr_dpc_clock_tb
       .i_enable           (enable),
       .i_sw_ratio         (sw_ratio),
       .i_emerg_ratio      (emerg_ratio),
+      .i_warn_ratio       (warn_ratio),
       .i_ramp_step        (ramp_step),
       .i_ramp_interval    (ramp_interval),
       .i_throttle_ratio   (throttle_ratio),
       .i_peak_ratio       (peak_ratio),
       .i_cap_ratio        (cap_ratio),
-      .i_droop_ceiling    (droop_ceiling),
+      .i_emerg_held       (emerg_held),
+      .i_warn_held        (warn_held),
       .i_safe_ceiling     (safe_ceiling),
       .i_throttle_active  (throttle_active),
       .i_peak_active      (peak_active),
@@ -106,12 +110,9 @@ module nvr_dpc_clock_tb
   // Droop emulation for the realistic mode
   bit level[NUM_DOMAINS];
   bit level_previous[NUM_DOMAINS];
-  bit emerg_held[NUM_DOMAINS];
   int emerg_hold_count[NUM_DOMAINS];
   bit warn_level[NUM_DOMAINS];
-  bit warn_held[NUM_DOMAINS];
   int warn_hold_count[NUM_DOMAINS];
-  int warn_ratio[NUM_DOMAINS];
   int hold_time;
   int mode;
   int entry_permille;
@@ -188,7 +189,8 @@ module nvr_dpc_clock_tb
 
       ceiling = effect(sw_ratio[d]);
       ceiling = min2(ceiling, effect(cap_ratio));
-      ceiling = min2(ceiling, effect(droop_ceiling[d]));
+      if (emerg_held[d]) ceiling = min2(ceiling, effect(emerg_ratio[d]));
+      if (warn_held[d]) ceiling = min2(ceiling, effect(warn_ratio[d]));
       ceiling = min2(ceiling, effect(safe_ceiling[d]));
       if (throttle_active) ceiling = min2(ceiling, effect(throttle_ratio));
       if (peak_active) ceiling = min2(ceiling, effect(peak_ratio));
@@ -360,8 +362,6 @@ module nvr_dpc_clock_tb
         else warn_level[d] = ($urandom % 1000) < entry_permille;
       end
       emerg_entry[d] = level[d] && !level_previous[d];
-      droop_ceiling[d] = RATIO_W
-          '(min2(emerg_held[d] ? int'(emerg_ratio[d]) : ONE, warn_held[d] ? warn_ratio[d] : ONE));
     end
   endtask
 
@@ -386,7 +386,13 @@ module nvr_dpc_clock_tb
       MODE_WILD: begin
         for (int d = 0; d < NUM_DOMAINS; d++) begin
           emerg_entry[d] = ($urandom % 1000) < entry_permille;
-          if ($urandom % 1000 < change_permille) droop_ceiling[d] = RATIO_W'(random_ratio());
+          if ($urandom % 1000 < change_permille) begin
+            case ($urandom % 3)
+              0: emerg_held[d] = !emerg_held[d];
+              1: warn_held[d] = !warn_held[d];
+              default: warn_ratio[d] = RATIO_W'(random_ratio());
+            endcase
+          end
         end
       end
       MODE_DROOP: droop_cycle(1'b1);
@@ -400,7 +406,7 @@ module nvr_dpc_clock_tb
     entry_permille = random_range(0, ($urandom % 3 == 0) ? 300 : 30);
     change_permille = random_range(0, 50);
     hold_time = random_range(0, ($urandom % 2) ? 8 : 300);
-    for (int d = 0; d < NUM_DOMAINS; d++) warn_ratio[d] = random_ratio();
+    for (int d = 0; d < NUM_DOMAINS; d++) warn_ratio[d] = RATIO_W'(random_ratio());
     if ($urandom % 4 == 0) ramp_interval = RAMP_INTERVAL_W'(random_range(0, 3));
   endtask
 
@@ -455,7 +461,6 @@ module nvr_dpc_clock_tb
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       sw_ratio[d] = RATIO_W'(ONE);
       emerg_ratio[d] = RATIO_W'(16384);
-      droop_ceiling[d] = RATIO_W'(ONE);
       safe_ceiling[d] = RATIO_W'(ONE);
       emerg_entry[d] = 1'b0;
       level[d] = 1'b0;
@@ -473,8 +478,8 @@ module nvr_dpc_clock_tb
     emerg_entry[0] = 1'b1;
     entry_cycle = int'(cycle);
     next_cycle();
-    emerg_entry[0]   = 1'b0;
-    droop_ceiling[0] = RATIO_W'(16384);
+    emerg_entry[0] = 1'b0;
+    emerg_held[0]  = 1'b1;
     check(ratio[0] == RATIO_W'(16384) && !edge_enable[0], "example: ratio and first skip");
     for (int k = 1; k <= 4; k++) begin
       next_cycle();
@@ -482,7 +487,7 @@ module nvr_dpc_clock_tb
       else check(edge_enable[0], "example: enabled edge after four withheld");
     end
     check(entry_cycle + 5 == int'(cycle), "example: cycle count");
-    droop_ceiling[0] = RATIO_W'(ONE);
+    emerg_held[0] = 1'b0;
   endtask
 
   // At the floor every 64th edge is enabled
@@ -503,6 +508,21 @@ module nvr_dpc_clock_tb
     end
     check(ratio[0] == RATIO_W'(FLOOR) && second - first == 64, $sformatf(
           "floor: ratio %0d, edges %0d apart", ratio[0], second - first));
+  endtask
+
+  // Every ceiling above 65536, so only the limit keeps the ratio at 65536
+  task automatic directed_top();
+    settle_defaults();
+    sw_ratio[0] = RATIO_W'(131071);
+    cap_ratio = RATIO_W'(131071);
+    safe_ceiling[0] = RATIO_W'(70000);
+    warn_ratio[0] = RATIO_W'(98304);
+    warn_held[0] = 1'b1;
+    ramp_step = RATIO_W'(ONE);
+    ramp_interval = RAMP_INTERVAL_W'(1);
+    repeat (4) next_cycle();
+    check(ratio[0] == RATIO_W'(ONE) && edge_enable[0], $sformatf("top: ratio %0d", ratio[0]));
+    warn_held[0] = 1'b0;
   endtask
 
   // Edge counter preloads just below each segment carry and the 64-bit wrap, at a ratio of 65536
@@ -529,7 +549,7 @@ module nvr_dpc_clock_tb
     skips = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       last_gated[d] = 0;
-      warn_ratio[d] = 49152;
+      warn_ratio[d] = RATIO_W'(49152);
     end
     mode = MODE_QUIET;
     entry_permille = 0;
@@ -551,6 +571,7 @@ module nvr_dpc_clock_tb
     directed_counter(64'h1234_FFFF_0000_FFFF);
     directed_skip();
     directed_floor();
+    directed_top();
 
     segment_end = cycle;
     while (cycle < CYCLES) begin
