@@ -393,6 +393,11 @@ against the new limits, so steps 5 to 8 are skipped for it: ``A1``, ``A2``, the 
 integrator and the cap ratio keep their values and no peak energy is checked. Its estimate,
 measured energy and staleness are published as usual.
 
+Every energy is counted per window, so a new ``WINDOW`` scales them all. Software that changes
+``WINDOW`` by a factor therefore scales ``PL1``, ``PL2``, ``PEAK_ENERGY`` and ``LEAKAGE`` with it
+in the same commit, and keeps the cap loop's gain by moving ``PI_SHIFT`` by the base-2 logarithm
+of the factor (up by 2 when ``WINDOW`` grows four times) or by scaling ``KP`` and ``KI``.
+
 At the publish edge these take their new values together: ``WINDOW_EST``, ``WINDOW_MEAS``, the
 stale flags, ``AVG1``, ``AVG2``, ``MARGIN1``, ``MARGIN2``, ``CAP_RATIO`` and the cap ceiling. The
 64-bit ``ENERGY_EST`` adds ``E_est``, ``ENERGY_MEAS`` adds ``E_meas`` and ``WINDOW_COUNT`` adds 1,
