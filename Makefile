@@ -30,7 +30,7 @@ DPC_PARAMS_small := -GNUM_DOMAINS=1 -GSENSORS_PER_DOMAIN=2 -GNUM_EVENTS=8 -GNUM_
 
 .PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top \
 	test-dpc test-dpc-model test-dpc-units test-dpc-top coverage coverage-figures \
-	formal mutants mutants-dpc mutants-draw synth synth-dpc area pnr gls clean
+	formal formal-dpc mutants mutants-dpc mutants-draw synth synth-dpc area pnr gls clean
 
 all: lint elab test
 
@@ -125,6 +125,10 @@ coverage-figures:
 # Every proof, each task in its own job
 formal:
 	$(PYTHON) scripts/run_formal.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) dv/formal/*.sby
+
+# The DPC's proofs, outside CI until the DPC's closure
+formal-dpc:
+	$(PYTHON) scripts/run_formal.py --out $(BUILD)/formal_dpc --jobs $(FORMAL_JOBS) dv/dpc/formal/*.sby
 
 # Deliberate one-line faults from the committed table, top-level rows on one gated build per size
 mutants:

@@ -264,6 +264,19 @@ module nvr_dpc_cap
       step_r[STEP_Q] |-> product_r == PRODUCT_W'(operand_r) * PRODUCT_W'($past(
       i_ki, 4
   )));
+
+  // A published ratio and integrator respect the lower clamp of their computation
+  logic signed [INTEGRATOR_W-1:0] floor_integrator;
+  assign floor_integrator = INTEGRATOR_W'({floor_r, INTEGRATOR_FRAC'(0)});
+
+  a_published_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_publish && ready_r && !capping_off |=>
+      cap_ratio_r >= $past(
+      floor_r
+  ) && integrator_r >= $past(
+      floor_integrator
+  ));
 `endif
 
 endmodule

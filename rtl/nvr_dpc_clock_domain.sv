@@ -367,7 +367,7 @@ module nvr_dpc_clock_domain
       i_enable && rise |-> {1'b0, ratio_nxt} <= {1'b0, ratio_r} + {1'b0, ramp_step});
   a_rise_interval :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_enable && rise |-> since_rise_r + 1'b1 >= interval_floor);
+      i_enable && rise |-> {1'b0, since_rise_r} + 1'b1 >= {1'b0, interval_floor});
 
   // At most 64 cycles between enabled edges, 128 across one forced skip
   a_edge_gap :
@@ -377,6 +377,20 @@ module nvr_dpc_clock_domain
   // A forced skip withholds the next edge and restarts the accumulator
   a_skip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skip |=> !edge_r && phase_r == '0);
+
+  // Without a skip the accumulator adds the ratio and its carry is the enable
+  a_accumulator :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && !skip |=> {edge_r, phase_r} == $past(
+      {1'b0, phase_r} + ratio_r
+  ));
+
+  // An entry loads the lower of the ratio and the emergency ratio
+  a_entry_ratio :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && i_emerg_entry |=> ratio_r == $past(
+      (emerg_r < ratio_r) ? emerg_r : ratio_r
+  ));
 
   // An entry never raises the ratio
   a_entry_no_rise :

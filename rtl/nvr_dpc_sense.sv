@@ -290,6 +290,21 @@ module nvr_dpc_sense
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_lowest_read[s] && !sampled[s] |=> lowest_r[s] == CODE_TOP);
   end
+
+  // A registered code below the emergency level, trimmed and clamped, raises its domain level
+  logic [NUM_SENSORS-1:0] trimmed_below;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SENSORS; s++) begin
+      trimmed_below[s] = trim(code_r[s], i_offset[s]) < sensor_emerg_level[s];
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SENSORS; s++) begin : g_emerg_check
+    a_emerg_code :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[s] && live[s] && i_droop_en && trimmed_below[s] |-> o_emerg_level[s/SENSORS_PER_DOMAIN]);
+  end
 `endif
 
 endmodule
