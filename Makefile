@@ -30,7 +30,7 @@ DPC_PARAMS_small := -GNUM_DOMAINS=1 -GSENSORS_PER_DOMAIN=2 -GNUM_EVENTS=8 -GNUM_
 
 .PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top \
 	test-dpc test-dpc-model test-dpc-units test-dpc-top coverage coverage-figures \
-	formal formal-dpc mutants mutants-dpc mutants-draw synth synth-dpc area pnr gls clean
+	formal formal-dpc mutants mutants-dpc mutants-draw synth synth-dpc area pnr pnr-dpc gls clean
 
 all: lint elab test
 
@@ -153,6 +153,9 @@ area:
 # Layout of the small build unit by unit, and the gate-level checks, outside the per-landing CI
 pnr:
 	bash syn/run_pnr.sh $(BUILD)/pnr
+
+pnr-dpc:
+	NVR_DESIGN=dpc bash syn/run_pnr.sh $(BUILD)/pnr_dpc
 
 gls:
 	bash syn/run_gls.sh $(BUILD)/gls

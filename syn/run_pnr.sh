@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Lay out the small build unit by unit with the OpenROAD flow on ASAP7 and check each layout
+# Lay out the small build with the OpenROAD flow on ASAP7 and check each layout: the regulator unit
+# by unit, or with NVR_DESIGN=dpc the whole DPC
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -7,11 +8,19 @@ out="${1:-$root/build/pnr}"
 mkdir -p "$out"
 out="$(cd "$out" && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
-read -r -a units <<< "${NVR_PNR_UNITS:-nvr_ctrl nvr_sense nvr_comp nvr_share nvr_phase nvr_dpwm nvr_prot}"
+case "${NVR_DESIGN:-nvr}" in
+  nvr) config=config.mk default_units="nvr_ctrl nvr_sense nvr_comp nvr_share nvr_phase nvr_dpwm nvr_prot" ;;
+  dpc) config=dpc_config.mk default_units="nvr_dpc_top" ;;
+  *)
+    echo "run_pnr: unknown design ${NVR_DESIGN}" >&2
+    exit 1
+    ;;
+esac
+read -r -a units <<< "${NVR_PNR_UNITS:-$default_units}"
 cores="${NUM_CORES:-$(nproc)}"
 
 for unit in "${units[@]}"; do
-  flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk"
+  flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory DESIGN_CONFIG="$root/syn/$config"
     NVR_ROOT="$root" NVR_BUILD=small DESIGN_NAME="$unit" WORK_HOME="$out" NUM_CORES="$cores")
   check="$out/$unit.check.log"
   rm -f "$check"
