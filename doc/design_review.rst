@@ -670,7 +670,8 @@ of the DPC interface specification.
      - high
      - The override lasts exactly the cycle after an entry, in which the target is still stale.
        From the second cycle the target includes the emergency ceiling.
-     - the clock unit testbench, the model's own checks (``make test-dpc-model``)
+     - the clock unit testbench, the model's own checks (``make test-dpc-model``),
+       ``emergency_during_ramp``
    * - P2
      - ``KI`` 256, ``PI_SHIFT`` 0, a margin of +2^24 at a ratio of 65,535 pushes the integrator
        to twice the clamp, and 16 windows over the limit pass before the cap acts. The hold test
@@ -678,14 +679,14 @@ of the DPC interface specification.
      - high
      - The integrator is clamped to the range of the cap ratio after every update, with the
        lower clamp ``clamp(RATIO_MIN, 1024, 65536)``.
-     - the model's own checks, ``pl1_step``, ``cap_settle_release``
+     - the model's own checks, ``pl1_step``, ``cap_settle_release``, ``cap_clamp_release``
    * - P3
      - "In every other cycle" reset the integrator after every publish when read literally, and
        a commit that clears ``CAP_EN`` gave two change times for the cap ratio.
      - medium
      - The integrator and the cap ratio are loaded with their off values in every cycle in which
        capping is off, from the next edge, ahead of the skipped-window rule.
-     - the model's own checks, ``random_registers_seed1`` to ``3``
+     - the model's own checks, ``random_registers_seed1`` to ``3``, ``cap_off_commit``
    * - P4
      - With the reset limits (``0xFFFFFFFF``) every margin saturates, so ``STATUS.SATURATED`` was
        set in every window and its interrupt meant nothing.
@@ -728,13 +729,13 @@ of the DPC interface specification.
      - ``I + p`` could need 49 bits with mixed-sign gains, and its width was not given.
      - low
      - ``I + p`` is formed at 49 bits.
-     - the model's own checks
+     - the model's own checks, ``cap_gain_extremes``
    * - P11
      - ``RATIO_MIN`` above 65536 or below the floor gave different hold decisions for the raw
        and the effective value.
      - low
      - The effective lower clamp ``clamp(RATIO_MIN, 1024, 65536)`` is used everywhere.
-     - the model's own checks
+     - the model's own checks, ``ratio_min_clamp``
    * - P12
      - ``PEAK_HOLD`` 0 holds the peak ceiling from 1 cycle to a whole window, depending on where
        the trigger falls.
@@ -746,7 +747,7 @@ of the DPC interface specification.
      - The ramp claim used ``RAMP_STEP`` and ``RAMP_INTERVAL`` where 0 acts as 1.
      - low
      - The claim is stated with ``max(RAMP_STEP, 1)`` and ``max(RAMP_INTERVAL, 1)``.
-     - the clock unit testbench
+     - the clock unit testbench, ``recovery_rate``
    * - P14
      - "Within three cycles" does not hold for an entry that finds the skip disarmed or the
        level already high.

@@ -43,6 +43,7 @@ TESTS = [
     Test("access_after_reset", BOTH, model=True),
     Test("droop_response", BOTH, model=True),
     Test("emergency_full_ratio", BOTH, model=True),
+    Test("emergency_during_ramp", BOTH, model=True),
     Test("ringing_at_floor", BOTH, model=True),
     Test("load_step_droop", BOTH, model=True),
     Test("warn_deglitch", BOTH, model=True),
@@ -59,6 +60,10 @@ TESTS = [
     Test("cap_settle_release", BOTH, model=True, max_cycles=2_500_000),
     Test("pl1_step", BOTH, model=True),
     Test("pl2_step", BOTH, model=True),
+    Test("cap_clamp_release", BOTH, model=True),
+    Test("cap_off_commit", BOTH, model=True),
+    Test("cap_gain_extremes", BOTH, model=True),
+    Test("ratio_min_clamp", BOTH, model=True),
     Test("telem_stale_fallback", BOTH, model=True),
     Test("peak_current", BOTH, model=True),
     Test("commit_at_window_end", BOTH, model=True),
@@ -78,19 +83,41 @@ TESTS = [
 PRODUCERS = {"isolation_busy": "isolation_record", "isolation_idle": "isolation_record"}
 
 
+FILE_LIST = "nvr_dpc.f"
+PACKAGE = "nvr_dpc_pkg.sv"
+
+
+def design_folder(design):
+    """Folder that holds the design's package, also searched for includes and missing modules."""
+    if design is None:
+        return ROOT / "rtl"
+    return design.resolve() if design.is_dir() else design.resolve().parent
+
+
 def design_sources(design):
-    """The package first, then the design's file list, or the files of a folder given instead."""
-    rtl = ROOT / "rtl"
-    package = rtl / "nvr_dpc_pkg.sv"
-    if design is not None:
-        files = sorted(design.glob("*.sv")) if design.is_dir() else [Path(line) for line in design.read_text().split()]
+    """The package first, then the DPC's file list, from rtl/ or from a folder or list given instead.
+
+    List entries are relative to the top of the tree that holds the list, as in rtl/nvr_dpc.f. A
+    folder without a list gives its DPC files and the synchronizer wrapper, never the regulator's."""
+    folder = design_folder(design)
+    filelist = design.resolve() if design is not None and not design.is_dir() else folder / FILE_LIST
+    if filelist.exists():
+        top = filelist.parent.parent
+        files = []
+        for line in filelist.read_text().split():
+            if not line.endswith(".sv"):
+                continue
+            path = Path(line) if Path(line).is_absolute() else top / line
+            if not path.exists():
+                path = filelist.parent / Path(line).name
+            files.append(path)
     else:
-        filelist = rtl / "nvr_dpc.f"
-        if filelist.exists():
-            files = [ROOT / line for line in filelist.read_text().split() if line.endswith(".sv")]
-        else:
-            files = sorted(p for p in rtl.glob("nvr_dpc_*.sv") if p != package)
-    return [package] + [p for p in files if p.resolve() != package.resolve()]
+        files = sorted(folder.glob("nvr_dpc_*.sv")) + [folder / "nvr_sync.sv"]
+    missing = [str(path) for path in files if not path.exists()]
+    if missing:
+        raise SystemExit("design files missing: " + ", ".join(missing))
+    package = folder / PACKAGE
+    return [package] + [path for path in files if path.resolve() != package.resolve()]
 
 
 def bench_sources():
@@ -114,7 +141,7 @@ def build(build_dir, name, jobs, cxx_opt, design):
         f"-GNUM_RAILS={rails}",
         "--top-module", "nvr_dpc_tb", "-Mdir", str(obj), "-o", "nvr_dpc_tb",
         "--output-split", "20000", "--output-groups", "0", "-j", str(jobs),
-        f"-I{ROOT / 'rtl'}", f"-I{DPC / 'tb'}", f"-I{DPC / 'tests'}", "-y", str(ROOT / "rtl"),
+        f"-I{design_folder(design)}", f"-I{DPC / 'tb'}", f"-I{DPC / 'tests'}", "-y", str(design_folder(design)),
     ] + [str(p) for p in sources + bench_sources()]
     log = obj / "build.log"
     with open(log, "w") as handle:
@@ -207,7 +234,8 @@ def run_pair(build_dir, build_name, test):
     if end < 0 or not busy:
         return tag, False, [f"no domain-0 records to compare up to cycle {end}"]
     if busy == idle:
-        return tag, True, [f"{len(busy)} domain-0 enable and ratio records identical up to cycle {end}"]
+        return tag, True, [f"domain isolation: {len(busy)} domain-0 enable and ratio records bit-identical up to "
+                           f"cycle {end}"]
     for index, (first, second) in enumerate(zip(busy, idle)):
         if first != second:
             return tag, False, [f"first difference at record {index}: '{first}' against '{second}'"]

@@ -18,6 +18,7 @@ longint monitor_worst_spread[NUM_DOMAINS];
 logic monitor_hold[NUM_DOMAINS];
 int monitor_entries[NUM_DOMAINS];
 int monitor_skips[NUM_DOMAINS];
+int monitor_publishes = 0;
 
 // E(k) of the last 4096 cycles and the enabled edges counted since the last reset edge
 localparam int RING = 4096;
@@ -84,6 +85,7 @@ always @(negedge clk) begin
       void'(publish_due.pop_front());
     end
     if (trace_window_valid) begin
+      monitor_publishes++;
       a_publish :
       assert (publish_due.size() > 0 && publish_due[0] == cycle)
       else monitor_fail("window results published 128 cycles after no window end");
@@ -305,14 +307,19 @@ for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain_monitor
         stretch_start = k;
       end
 
-      // Enabled edges at a constant ratio stay within 2 of L * R / 65536 in any L cycles
+      // A disabled cycle loads E = 1 whatever the ratio, so the stretch starts after it
+      if (!en_history[0]) stretch_start = k + 1;
+
+      // Enabled edges at a constant ratio differ from L * R / 65536 by less than 1 in any L
+      // cycles. A skip in cycle k - 1 withholds E(k) and restarts the accumulator, so a stretch
+      // that starts at k still carries it.
       if (k == stretch_start) begin
         stretch_cycles = 0;
         stretch_edges = 0;
         spread_low = 0;
         spread_high = 0;
         stretch_failed = 1'b0;
-        stretch_skips = 0;
+        stretch_skips = skip_prev;
       end
       if (k >= stretch_start) begin
         longint deviation;

@@ -551,11 +551,17 @@ task automatic wait_publish(input int limit = 200000);
   check(trace_window_valid, "no window published");
 endtask
 
-// Default PI gains from the design script's file, lines of a name and a value
+// Default PI gains and time constants from the design script's file, lines of a name and a value
 int pi_kp = 0;
 int pi_ki = 0;
 int pi_shift = 16;
+int pi_tau = 32'h208;
 logic pi_loaded = 1'b0;
+
+// Windows in one time constant of the PL1 average
+function automatic int pl1_time_constant();
+  return 1 << (pi_tau & 32'hF);
+endfunction
 
 task automatic load_pi_gains();
   string path;
@@ -589,12 +595,16 @@ task automatic load_pi_gains();
     end else if (name == "pi_shift" || name == "shift") begin
       pi_shift = value;
       found++;
+    end else if (name == "tau") begin
+      pi_tau = value;
+      found++;
     end
   end
   $fclose(fd);
-  check(found >= 3, $sformatf("%s gives %0d of KP, KI and PI_SHIFT", path, found));
-  pi_loaded = found >= 3;
-  $display("PI gains KP %0d KI %0d shift %0d", pi_kp, pi_ki, pi_shift);
+  check(found == 4, $sformatf("%s gives %0d of KP, KI, PI_SHIFT and TAU", path, found));
+  pi_loaded = found == 4;
+  $display("PI gains KP %0d KI %0d shift %0d, TAU 0x%03h (K1 %0d, K2 %0d)", pi_kp, pi_ki, pi_shift, pi_tau,
+           pi_tau & 32'hF, (pi_tau >> 8) & 32'hF);
 endtask
 
 // Recorded domain 0 stimulus: sensor codes by cycle and events by enabled edge

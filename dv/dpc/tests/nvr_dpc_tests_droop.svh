@@ -4,9 +4,11 @@ function automatic void force_all(input int code);
   for (int s = 0; s < NUM_SENSORS; s++) u_sensors.forced[s] = code;
 endfunction
 
-// One code at the port for the given number of cycles, from the cycle of the call
+// One code at the port for the given number of cycles. The sensors drive 1 ps after each edge,
+// so a call made at a falling edge starts with the next cycle.
 task automatic pulse_code(input int sensor, input int code, input int length = 1);
   int previous;
+  align();
   previous = u_sensors.forced[sensor];
   u_sensors.forced[sensor] = code;
   cycles(length);
@@ -69,6 +71,21 @@ task automatic wait_full_ratio(input int domain, input int limit = 20000);
   check(0, $sformatf("domain %0d not back at the full ratio", domain));
 endtask
 
+// Cycles from an emergency code at the port to the first withheld edge of a domain at 65536
+function automatic int withheld_latency(input int domain, input longint code_cycle);
+  for (int j = 0; j < 16; j++) if (!enable_at(domain, code_cycle + j)) return j + 1;
+  return -1;
+endfunction
+
+function automatic void report_latency(input int domain, input longint code_cycle, input string what);
+  int latency;
+  latency = withheld_latency(domain, code_cycle);
+  $display("droop response, domain %0d, %s: first withheld edge %0d cycles after the code, target exactly 3", domain,
+           what, latency);
+  check(latency == 3, $sformatf("domain %0d, %s: first withheld edge %0d cycles after the code", domain, what,
+                                latency));
+endfunction
+
 task automatic check_emergency_counts();
   for (int d = 0; d < NUM_DOMAINS; d++)
     reg_read_check(domain_reg(d, DREG_EMERG_EVENTS), monitor_entries[d], 32'hFFFF_FFFF,
@@ -92,12 +109,17 @@ task automatic test_droop_response();
 
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     int first;
+    longint code_cycle;
     first = d * SENSORS_PER_DOMAIN;
     skips[d] = 0;
 
-    // One code below the level, then a long one
+    // One code below the level, then a long one. Domain 0 runs at 65536, where every withheld
+    // edge is a forced one.
+    align();
+    code_cycle = cycle;
     pulse_code(first, 90);
     cycles(300);
+    if (d == 0) report_latency(0, code_cycle, "one code");
     pulse_code(first + SENSORS_PER_DOMAIN - 1, 0, 10);
     cycles(300);
 
@@ -114,10 +136,13 @@ task automatic test_droop_response();
     cycles(300);
 
     // Every sensor of the domain in the same cycle
+    align();
+    code_cycle = cycle;
     for (int k = 0; k < SENSORS_PER_DOMAIN; k++) u_sensors.forced[first+k] = 20 + k;
     cycles(1);
     for (int k = 0; k < SENSORS_PER_DOMAIN; k++) u_sensors.forced[first+k] = 150;
     cycles(300);
+    if (d == 0) report_latency(0, code_cycle, "every sensor");
   end
 
   // Offset trim, a masked sensor and a level of 0
@@ -167,6 +192,7 @@ task automatic test_emergency_full_ratio();
     pulse_code(d * SENSORS_PER_DOMAIN, 90);
     expect_ratio_at(d, code_cycle + 3, 16384);
     cycles(40);
+    report_latency(d, code_cycle, "at 65536");
 
     // E(t) to E(t + 31): enabled up to t + 1, withheld t + 2 to t + 5, then every fourth cycle
     for (int j = 0; j < 32; j++) begin
@@ -223,11 +249,66 @@ task automatic test_ringing_at_floor();
   cycles(200);
 
   for (int d = 0; d < NUM_DOMAINS; d++) begin
-    $display("domain %0d longest gap at the floor: %0d cycles, %0d across a skip, %0d forced skips", d,
-             monitor_max_gap[d], monitor_max_skip_gap[d], monitor_skips[d]);
+    $display("floor, domain %0d: longest gap %0d cycles (limit 64), %0d across a skip (limit 128), %0d forced skips",
+             d, monitor_max_gap[d], monitor_max_skip_gap[d], monitor_skips[d]);
+    check(monitor_max_gap[d] <= 64 && monitor_max_skip_gap[d] <= 128,
+          $sformatf("domain %0d: gaps of %0d and %0d cycles", d, monitor_max_gap[d], monitor_max_skip_gap[d]));
     check(monitor_skips[d] > 100, $sformatf("domain %0d saw only %0d forced skips", d, monitor_skips[d]));
   end
   check(monitor_max_skip_gap[0] > 64, "domain 0 never had a gap across a skip beyond 64 cycles");
+  check_emergency_counts();
+endtask
+
+// Review case P1: an emergency while the ratio ramps up from below EMERG_RATIO. The entry keeps
+// the ratio, the override covers the next cycle, and the ramp goes on with its counter restarted,
+// so the first rise after the entry code in cycle t is shown in cycle t + 4 + RAMP_INTERVAL.
+task automatic test_emergency_during_ramp();
+  localparam int STEP = 1024;
+  localparam int INTERVAL = 16;
+  localparam int LOW = 2048;
+  localparam int ENTRY_RATIO = 8192;
+  localparam int HOLD = 600;
+  int phases[3] = '{0, 5, INTERVAL - 4};
+  longint seen;
+  longint code_cycle;
+  logic [31:0] data;
+  begin_test();
+  force_all(150);
+  droop_settings(100, 0, 4, 16384, 49152, HOLD);
+  reg_write(REG_RAMP_STEP, STEP);
+  reg_write(REG_RAMP_INTERVAL, INTERVAL);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc();
+  cycles(50);
+
+  foreach (phases[j]) begin
+    // Down to the low software ratio, then released into a ramp
+    reg_write(domain_reg(0, DREG_SW_RATIO), LOW);
+    commit_and_wait();
+    cycles(10);
+    reg_read_check(domain_reg(0, DREG_RATIO), LOW);
+    reg_write(domain_reg(0, DREG_SW_RATIO), RATIO_ONE);
+    commit_and_wait();
+    wait_ratio(0, ENTRY_RATIO, 2 * 1024, seen);
+
+    // The strobe in cycle s shows a rise at edge s - 1, so the next one is due at edge
+    // s - 1 + INTERVAL. The entry falls before it, or in the cycle that would raise the ratio.
+    code_cycle = seen + 1 + phases[j];
+    at_cycle(code_cycle);
+    pulse_code(0, 50);
+    expect_ratio_at(0, code_cycle + 4 + INTERVAL, ENTRY_RATIO + STEP);
+    $display("emergency during the ramp at %0d with the ramp count at %0d: next rise %0d cycles after the code",
+             ENTRY_RATIO, phases[j] + 3, 4 + INTERVAL);
+
+    // The ramp stops at the emergency ceiling for the rest of the hold, then goes on
+    wait_ratio(0, 16384, (16384 - ENTRY_RATIO) / STEP * INTERVAL + 2, seen);
+    reg_read_at(code_cycle + HOLD - 20, domain_reg(0, DREG_RATIO), data);
+    check(data == 16384, $sformatf("ratio %0d late in the hold, expected the emergency ratio", data));
+    wait_ratio(0, RATIO_ONE, 100 + (RATIO_ONE - 16384) / STEP * INTERVAL, seen);
+  end
+  check(monitor_skips[0] == 3 && monitor_responses[0] == 3,
+        $sformatf("domain 0: %0d forced skips, %0d responses checked, expected 3", monitor_skips[0],
+                  monitor_responses[0]));
   check_emergency_counts();
 endtask
 
@@ -282,6 +363,7 @@ endtask
 
 // Warn runs: WARN_COUNT consecutive registered codes below the level, missing strobes in between
 task automatic warn_run(input int sensor, input int length, input logic gaps);
+  align();
   for (int k = 0; k < length; k++) begin
     u_sensors.forced[sensor] = 110;
     u_sensors.silent[sensor] = 1'b0;
@@ -374,6 +456,10 @@ task automatic ramp_case(input int emerg_ratio, input int step, input int interv
   int rises;
   int expected_step;
   int expected_interval;
+  int largest;
+  longint closest;
+  largest = 0;
+  closest = 1 << 30;
   expected_step = step > 1 ? step : 1;
   expected_interval = interval > 1 ? interval : 1;
   for (int d = 0; d < NUM_DOMAINS; d++) reg_write(domain_reg(d, DREG_EMERG_RATIO), emerg_ratio);
@@ -395,16 +481,25 @@ task automatic ramp_case(input int emerg_ratio, input int step, input int interv
       next = ratio_port(0);
       check(next == (value + expected_step > RATIO_ONE ? RATIO_ONE : value + expected_step),
             $sformatf("ramp from %0d to %0d with step %0d", value, next, expected_step));
-      if (last >= 0)
+      if (next - value > largest) largest = next - value;
+      if (last >= 0) begin
         check(cycle - last == expected_interval, $sformatf("rises %0d cycles apart, interval %0d", cycle - last,
                                                            expected_interval));
+        if (cycle - last < closest) closest = cycle - last;
+      end
       last = cycle;
       value = next;
       rises++;
     end
   end
   check(value == RATIO_ONE, $sformatf("ramp stopped at %0d", value));
-  $display("ramp from %0d: %0d rises of %0d every %0d cycles", emerg_ratio, rises, expected_step, expected_interval);
+  check(largest <= expected_step && (rises < 2 || closest >= expected_interval),
+        $sformatf("ramp from %0d rose by up to %0d with rises %0d cycles apart", emerg_ratio, largest, closest));
+  if (rises < 2)
+    $display("recovery from %0d: one rise of %0d (limit %0d)", emerg_ratio, largest, expected_step);
+  else
+    $display("recovery from %0d: %0d rises, largest %0d (limit %0d), closest %0d cycles apart (limit %0d)",
+             emerg_ratio, rises, largest, expected_step, closest, expected_interval);
   cycles(20);
 endtask
 
@@ -436,6 +531,10 @@ task automatic test_edge_spacing();
   end
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     longint unsigned value;
+    $display("edge spacing, domain %0d: worst spread %0.5f edges (limit below 1) over %0d constant-ratio cycles, longest gap %0d cycles (limit 64)",
+             d, real'(monitor_worst_spread[d]) / 65536.0, monitor_stretch_cycles[d], monitor_max_gap[d]);
+    check(monitor_worst_spread[d] < RATIO_ONE && monitor_max_gap[d] <= 64,
+          $sformatf("domain %0d: spread %0d / 65536, gap %0d", d, monitor_worst_spread[d], monitor_max_gap[d]));
     read_pair(domain_reg(d, DREG_EDGES_LO), value);
     check(value == edges_before(d, apb_rsp_first - 3), $sformatf("domain %0d EDGES %0d, counted %0d", d, value,
                                                                  edges_before(d, apb_rsp_first - 3)));
@@ -597,6 +696,10 @@ task automatic test_lowest_margin();
   reg_write(sensor_cfg_reg(0), 32'(-20 & 8'hFF));
   if (SENSORS_PER_DOMAIN > 1) reg_write(sensor_cfg_reg(1), 127);
   commit_and_wait();
+
+  // Codes registered before the commit were trimmed with an offset of 0
+  reg_read_check(lowest_reg(0), 130);
+  if (SENSORS_PER_DOMAIN > 1) reg_read_check(lowest_reg(1), 150);
   cycles(10);
   reg_read_check(lowest_reg(0), 130);
   if (SENSORS_PER_DOMAIN > 1) reg_read_check(lowest_reg(1), 255);

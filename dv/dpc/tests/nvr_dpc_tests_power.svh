@@ -25,7 +25,7 @@ task automatic cap_setup(input int window, input int scale, input int shift_extr
     u_load.set_activity(d, LOW_LOAD);
   end
   reg_write(REG_WINDOW, window);
-  reg_write(REG_TAU, 32'h104);
+  reg_write(REG_TAU, pi_tau);
   reg_write(REG_PI_GAIN, (pi_ki << 16) | (pi_kp & 32'hFFFF));
   reg_write(REG_PI_SHIFT, pi_shift + shift_extra);
 endtask
@@ -54,7 +54,7 @@ task automatic test_cap_settle_release();
   cap_setup(4096, cap_scale(4096));
   reg_write(REG_PL1, CAP_PL1);
   enable_dpc(CTRL_W'((1 << CTRL_DROOP_EN) | (1 << CTRL_CAP_EN) | (1 << CTRL_PL1_EN)));
-  horizon = 10 * 16;
+  horizon = 10 * pl1_time_constant();
   cycles(20 * 4096);
 
   // Step to full load
@@ -73,31 +73,33 @@ task automatic test_cap_settle_release();
   check(overshoot <= 0.05, $sformatf("A1 overshoot %0.2f%% of PL1", 100.0 * overshoot));
   check(band <= 0.02, $sformatf("A1 %0.2f%% from PL1 after ten time constants", 100.0 * band));
 
-  // Back to half load: the cap releases to the software ratio
+  // Back to half load: the cap releases to the software ratio. The run stops once the release
+  // has held for two time constants.
   average.delete();
   cap.delete();
   for (int d = 0; d < NUM_DOMAINS; d++) u_load.set_activity(d, LOW_LOAD);
-  collect_windows(horizon, average, cap);
   release_window = -1;
-  for (int n = cap.size() - 1; n >= 0; n--) begin
-    if (cap[n] != RATIO_ONE) break;
-    release_window = n;
+  for (int n = 0; n < horizon; n++) begin
+    collect_windows(1, average, cap);
+    if (cap[n] != RATIO_ONE) release_window = -1;
+    else if (release_window < 0) release_window = n;
+    if (release_window >= 0 && n - release_window >= 2 * pl1_time_constant()) break;
   end
   $display("cap release after the fall to 50%%: cap ratio 65536 from window %0d, limit %0d", release_window, horizon);
   check(release_window >= 0 && release_window < horizon, "cap not released within ten time constants");
   for (int d = 0; d < NUM_DOMAINS; d++) reg_read_check(domain_reg(d, DREG_RATIO), RATIO_ONE);
 endtask
 
-// PL1 and PL2 steps under a full load at WINDOW 1024
-task automatic limit_step(input int limit_reg, input int tau, input int shift_extra, input logic [CTRL_W-1:0] bits);
+// PL1 and PL2 steps under a full load at WINDOW 1024, with the gains and time constants of the
+// design script, which checked both loops at that length
+task automatic limit_step(input int limit_reg, input logic [CTRL_W-1:0] bits);
   longint average[$];
   int cap[$];
   logic [31:0] data;
   longint held;
   begin_test();
   load_pi_gains();
-  cap_setup(1024, cap_scale(1024), shift_extra);
-  reg_write(REG_TAU, tau);
+  cap_setup(1024, cap_scale(1024));
   reg_write(limit_reg, 32'hFFFF_FFFF);
   enable_dpc(bits);
   for (int d = 0; d < NUM_DOMAINS; d++) u_load.set_activity(d, 1.0);
@@ -126,12 +128,11 @@ task automatic limit_step(input int limit_reg, input int tau, input int shift_ex
 endtask
 
 task automatic test_pl1_step();
-  limit_step(REG_PL1, 32'h104, 0, CTRL_W'((1 << CTRL_CAP_EN) | (1 << CTRL_PL1_EN)));
+  limit_step(REG_PL1, CTRL_W'((1 << CTRL_CAP_EN) | (1 << CTRL_PL1_EN)));
 endtask
 
-// The design's gains are for PL1, so PL2 with K2 = 1 takes them 16 times smaller
 task automatic test_pl2_step();
-  limit_step(REG_PL2, 32'h104, 4, CTRL_W'((1 << CTRL_CAP_EN) | (1 << CTRL_PL2_EN)));
+  limit_step(REG_PL2, CTRL_W'((1 << CTRL_CAP_EN) | (1 << CTRL_PL2_EN)));
 endtask
 
 // Stale telemetry: the measured source falls back to the estimate. K1 = 0 makes AVG1 the
@@ -378,6 +379,9 @@ task automatic test_counter_wrap_pairs();
   logic [31:0] high;
   begin_test();
   reg_write(domain_reg(0, DREG_LEAKAGE), 32'hFFFF_FFFF);
+  reg_write(weight_reg(0, 0), 1);
+  u_load.paced[0] = 1'b1;
+  u_load.set_rates(0, 1.0);
   reg_write(REG_TELEM_SCALE, 65535);
   reg_write(REG_WINDOW, 1024);
   for (int r = 0; r < NUM_RAILS; r++) begin
@@ -410,6 +414,12 @@ task automatic test_counter_wrap_pairs();
       check({high, low} == expected, $sformatf("pair read in cycle w + %0d gave %0d, expected %0d",
                                                128 + (n % 4 == 3), {high, low}, expected));
     end
+
+    // The leakage alone is 2^32 - 1, which fits, so the first events make the estimate saturate
+    if (n == 7) begin
+      reg_read_check(REG_STATUS, 0, 32'(1 << ST_SATURATED), "estimate of exactly 2^32 - 1");
+      u_load.set_activity(0, 1.0);
+    end
   end
   reg_read_check(REG_STATUS, 32'(1 << ST_SATURATED), 32'(1 << ST_SATURATED), "saturated estimate");
   $display("%0d windows: estimate total %0d, measured total %0d", count, total, measured);
@@ -417,6 +427,8 @@ endtask
 
 // Window energies against the ports, with random weights, leakage and telemetry
 task automatic test_window_accuracy();
+  logic [11:0] results[7] = '{REG_WINDOW_EST, REG_WINDOW_MEAS, REG_AVG1, REG_AVG2, REG_MARGIN1, REG_MARGIN2,
+                              REG_CAP_RATIO};
   begin_test();
   load_pi_gains();
   for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -439,6 +451,284 @@ task automatic test_window_accuracy();
   for (int n = 0; n < 30; n++) begin
     if (n % 10 == 9) for (int d = 0; d < NUM_DOMAINS; d++) u_load.set_activity(d, real'(pick(0, 100)) / 100.0);
     wait_publish();
+
+    // Read back for the model, which compares every response
+    foreach (results[j]) begin
+      logic [31:0] data;
+      reg_read(results[j], data);
+    end
   end
-  check(energy_checked >= 30, $sformatf("only %0d windows checked", energy_checked));
+
+  // The monitor checks a publish at the same falling edge, so its count is read a cycle later
+  cycles(1);
+  $display("windows: %0d published energies equal to the sums from the ports, results of each read for the model",
+           energy_checked);
+  check(energy_checked >= 30 && energy_checked == monitor_publishes,
+        $sformatf("only %0d of %0d windows checked", energy_checked, monitor_publishes));
+endtask
+
+// Cap reference for the directed cap tests. Every weight is 0 and K1 and K2 are 0, so each window's
+// estimate is the sum of the leakages and both averages equal it.
+longint cap_integrator = longint'(RATIO_ONE) << 16;
+int cap_expected = RATIO_ONE;
+int cap_published = RATIO_ONE;
+
+function automatic longint saturate_signed32(input longint value);
+  return value > 64'sh7FFF_FFFF ? 64'sh7FFF_FFFF : (value < -64'sh8000_0000 ? -64'sh8000_0000 : value);
+endfunction
+
+function automatic longint leakage_estimate();
+  longint total;
+  total = 0;
+  for (int d = 0; d < NUM_DOMAINS; d++) total += longint'(active_reg(domain_reg(d, DREG_LEAKAGE)));
+  return saturate32(total);
+endfunction
+
+function automatic logic cap_running();
+  logic [31:0] control;
+  control = active_reg(REG_CTRL);
+  return control[CTRL_EN] && control[CTRL_CAP_EN] && (control[CTRL_PL1_EN] || control[CTRL_PL2_EN]);
+endfunction
+
+function automatic void cap_reference_off();
+  cap_integrator = longint'(RATIO_ONE) << 16;
+  cap_expected = RATIO_ONE;
+endfunction
+
+// One window computation with the active settings of cycle w + 1. No test here commits a new
+// WINDOW while the cap runs, so no window is skipped.
+function automatic void cap_reference_window();
+  logic [31:0] control;
+  logic [31:0] gains;
+  longint estimate;
+  longint margin;
+  longint floor_ratio;
+  longint kp;
+  longint ki;
+  longint p;
+  longint q;
+  longint sum;
+  longint upper;
+  int shift;
+  if (!cap_running()) begin
+    cap_reference_off();
+    return;
+  end
+  control = active_reg(REG_CTRL);
+  gains = active_reg(REG_PI_GAIN);
+  estimate = leakage_estimate();
+  margin = 64'sh7FFF_FFFF;
+  if (control[CTRL_PL1_EN]) margin = saturate_signed32(longint'(active_reg(REG_PL1)) - estimate);
+  if (control[CTRL_PL2_EN]) begin
+    longint second;
+    second = saturate_signed32(longint'(active_reg(REG_PL2)) - estimate);
+    if (!control[CTRL_PL1_EN] || second < margin) margin = second;
+  end
+  floor_ratio = longint'(active_reg(REG_RATIO_MIN) & 32'h1FFFF);
+  floor_ratio = floor_ratio < RATIO_FLOOR ? RATIO_FLOOR : (floor_ratio > RATIO_ONE ? RATIO_ONE : floor_ratio);
+  upper = longint'(RATIO_ONE) << 16;
+  kp = longint'($signed(gains[15:0]));
+  ki = longint'($signed(gains[31:16]));
+  shift = int'(active_reg(REG_PI_SHIFT) & 32'h1F);
+  p = (kp * margin) >>> shift;
+  q = (ki * margin) >>> shift;
+  sum = (cap_integrator + p) >>> 16;
+  if (!((sum >= RATIO_ONE && q > 0) || (sum <= floor_ratio && q < 0))) cap_integrator += q;
+  if (cap_integrator < floor_ratio << 16) cap_integrator = floor_ratio << 16;
+  if (cap_integrator > upper) cap_integrator = upper;
+  sum = (cap_integrator + p) >>> 16;
+  cap_expected = int'(sum < floor_ratio ? floor_ratio : (sum > RATIO_ONE ? RATIO_ONE : sum));
+endfunction
+
+// Next publish against the reference, and CAP_RATIO read after it
+task automatic cap_window_check(input string what);
+  wait_publish();
+  cap_published = int'(trace_window_cap);
+  cap_reference_window();
+  check(cap_published == cap_expected,
+        $sformatf("%s: cap ratio %0d published, expected %0d", what, cap_published, cap_expected));
+  reg_read_check(REG_CAP_RATIO, cap_expected, 32'hFFFF_FFFF, what);
+endtask
+
+task automatic cap_windows(input int count, input string what);
+  for (int n = 0; n < count; n++) cap_window_check(what);
+endtask
+
+// Constant estimate, K1 = K2 = 0 and the given gains, enabled with the cap on PL1
+task automatic cap_reference_setup(input longint leakage, input int kp, input int ki, input int shift,
+                                   input int ratio_min, input longint limit);
+  cap_reference_off();
+  reg_write(domain_reg(0, DREG_LEAKAGE), 32'(leakage));
+  reg_write(REG_WINDOW, 1024);
+  reg_write(REG_TAU, 0);
+  reg_write(REG_PI_GAIN, (ki << 16) | (kp & 32'hFFFF));
+  reg_write(REG_PI_SHIFT, shift);
+  reg_write(REG_RATIO_MIN, ratio_min);
+  reg_write(REG_PL1, 32'(limit));
+  enable_dpc(CTRL_W'((1 << CTRL_CAP_EN) | (1 << CTRL_PL1_EN)));
+endtask
+
+// Settings moved by a commit at the next window end, which the next publish already uses
+task automatic cap_commit_limit(input longint limit);
+  reg_write(REG_PL1, 32'(limit));
+  commit_and_wait();
+endtask
+
+// Review case P2: a long positive margin with a large KI, then a limit drop. An integrator wound
+// past its clamp would keep the cap at 65536 for many windows, so the cap must fall at the first
+// window under the new limit, and rise at the first window after the opposite case.
+task automatic test_cap_clamp_release();
+  begin_test();
+  load_pi_gains();
+  cap_reference_setup(100000, 0, 32767, 0, 20000, 32'hFFFF_FFFF);
+  cap_windows(12, "positive margin");
+  check(cap_expected == RATIO_ONE, "cap below 65536 with a positive margin");
+
+  cap_commit_limit(99000);
+  cap_window_check("first window after the drop");
+  check(cap_published < RATIO_ONE, $sformatf("cap ratio %0d at the first window after the limit drop",
+                                             cap_published));
+  $display("cap after the limit drop: %0d at the first window", cap_published);
+
+  // The same at the lower clamp
+  cap_commit_limit(1);
+  cap_windows(12, "negative margin");
+  check(cap_expected == 20000, $sformatf("cap %0d, not at RATIO_MIN", cap_expected));
+  cap_commit_limit(100100);
+  cap_window_check("first window after the rise");
+  check(cap_published > 20000, $sformatf("cap ratio %0d at the first window after the limit rise", cap_published));
+  $display("cap after the limit rise: %0d at the first window", cap_published);
+
+  // The design's gains from the same wound state
+  cap_commit_limit(1);
+  cap_windows(4, "negative margin");
+  reg_write(REG_PI_GAIN, (pi_ki << 16) | (pi_kp & 32'hFFFF));
+  reg_write(REG_PI_SHIFT, pi_shift);
+  cap_commit_limit(200000);
+  cap_windows(12, "design gains");
+  check(cap_expected == RATIO_ONE, $sformatf("cap %0d with the design gains after 12 windows", cap_expected));
+endtask
+
+// Review case P3: a commit that turns the cap off while capped. The cap ratio is 65536 from the
+// cycle after the commit's window end w + 1, so a RAMP_STEP of 65536 at RAMP_INTERVAL 1 shows
+// every domain at 65536 in cycle w + 5. No publish is needed, and the skipped window of a
+// WINDOW change does not delay it.
+task automatic cap_off_case(input logic [CTRL_W-1:0] bits, input int window, input longint read_first,
+                            input int read_value);
+  longint last;
+  logic [31:0] data;
+  logic [31:0] status;
+  reg_write(REG_CTRL, 32'(bits) | 1);
+  reg_write(REG_WINDOW, window);
+  last = window_end_from(cycle + 30);
+  reg_write_at(last - 4, REG_COMMIT, 1);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    fork
+      automatic int domain = d;
+      expect_ratio_at(domain, last + 5, RATIO_ONE);
+    join_none
+  end
+  reg_read_at(last + read_first, REG_CAP_RATIO, data);
+  check(data == read_value, $sformatf("CAP_RATIO %0d in cycle w + %0d, expected %0d", data, read_first,
+                                      read_value));
+  wait fork;
+  reg_read(REG_STATUS, status);
+  check(!status[ST_CAP_LIMITING], $sformatf("STATUS 0x%08h with the cap off", status));
+  reg_write(REG_STATUS, 32'(1 << ST_CAP_ACTIVE));
+  cap_window_check("window of the commit");
+  reg_read_check(REG_STATUS, 0, 32'((1 << ST_CAP_ACTIVE) | (1 << ST_CAP_LIMITING)), "published with the cap off");
+  $display("cap off by a commit at window end %0d: CAP_RATIO %0d in w + %0d, every domain at 65536 in w + 5", last,
+           data, read_first);
+endtask
+
+task automatic recap(input int windows);
+  reg_write(REG_CTRL, 32'h1 | 32'(1 << CTRL_CAP_EN) | 32'(1 << CTRL_PL1_EN));
+  commit_and_wait();
+  cap_windows(windows, "capped again");
+  check(cap_expected == 30000, $sformatf("cap %0d before the commit, expected RATIO_MIN", cap_expected));
+endtask
+
+task automatic test_cap_off_commit();
+  begin_test();
+  reg_write(REG_RAMP_STEP, RATIO_ONE);
+  reg_write(REG_RAMP_INTERVAL, 1);
+  cap_reference_setup(100000, 0, 32767, 0, 30000, 60000);
+  cap_windows(4, "capping");
+  check(cap_expected == 30000, $sformatf("cap %0d, not at RATIO_MIN", cap_expected));
+
+  // CAP_EN cleared: still capped in w + 1
+  cap_off_case(CTRL_W'(1 << CTRL_PL1_EN), 1024, 1, 30000);
+  recap(4);
+
+  // Both limits cleared: 65536 from w + 2
+  cap_off_case(CTRL_W'(1 << CTRL_CAP_EN), 1024, 2, RATIO_ONE);
+  recap(4);
+
+  // CAP_EN cleared with a new WINDOW, whose skipped window does not keep the cap
+  cap_off_case(CTRL_W'(1 << CTRL_PL1_EN), 2048, 2, RATIO_ONE);
+  recap(4);
+endtask
+
+// Review case P10: the widest gains of both signs, at both margin extremes and every shift
+task automatic test_cap_gain_extremes();
+  int kp_values[4] = '{-32768, 32767, -32768, 32767};
+  int ki_values[4] = '{32767, -32768, -32768, 32767};
+  int shifts[4] = '{0, 15, 30, 31};
+  begin_test();
+  cap_reference_setup(0, 0, 0, 0, 1024, 0);
+  foreach (kp_values[j]) begin
+    foreach (shifts[k]) begin
+      int shift;
+      shift = shifts[k];
+      reg_write(REG_PI_GAIN, (ki_values[j] << 16) | (kp_values[j] & 32'hFFFF));
+      reg_write(REG_PI_SHIFT, shift);
+
+      // Margins of -2^31 and 2^31 - 1
+      reg_write(domain_reg(0, DREG_LEAKAGE), 32'hFFFF_FFFF);
+      cap_commit_limit(0);
+      cap_windows(2, $sformatf("KP %0d KI %0d shift %0d, margin -2^31", kp_values[j], ki_values[j], shift));
+      reg_write(domain_reg(0, DREG_LEAKAGE), 0);
+      cap_commit_limit(32'hFFFF_FFFF);
+      cap_windows(2, $sformatf("KP %0d KI %0d shift %0d, margin 2^31 - 1", kp_values[j], ki_values[j], shift));
+    end
+  end
+
+  // Random gains, shifts, floors and margins
+  for (int n = 0; n < 24; n++) begin
+    reg_write(REG_PI_GAIN, $urandom());
+    reg_write(REG_PI_SHIFT, pick(0, 31));
+    reg_write(REG_RATIO_MIN, pick(0, 70000));
+    reg_write(domain_reg(0, DREG_LEAKAGE), $urandom());
+    cap_commit_limit($urandom());
+    cap_windows(1, $sformatf("random gains %0d", n));
+  end
+endtask
+
+// Review case P11: RATIO_MIN below the floor or above 65536 acts as its clamp, in the hold
+// decision as well as in the output
+task automatic test_ratio_min_clamp();
+  int floors[6] = '{0, 500, 1023, 65537, 131071, 40000};
+  begin_test();
+  reg_write(REG_RAMP_STEP, RATIO_ONE);
+  reg_write(REG_RAMP_INTERVAL, 1);
+  cap_reference_setup(100000, 2000, 32767, 0, 0, 1);
+  foreach (floors[j]) begin
+    int effective;
+    effective = floors[j] < RATIO_FLOOR ? RATIO_FLOOR : (floors[j] > RATIO_ONE ? RATIO_ONE : floors[j]);
+    reg_write(REG_RATIO_MIN, floors[j]);
+    cap_commit_limit(1);
+    cap_windows(5, $sformatf("RATIO_MIN %0d, negative margin", floors[j]));
+    check(cap_expected == effective, $sformatf("RATIO_MIN %0d: cap %0d, expected %0d", floors[j], cap_expected,
+                                               effective));
+    cycles(10);
+    for (int d = 0; d < NUM_DOMAINS; d++) reg_read_check(domain_reg(d, DREG_RATIO), effective);
+
+    // One window of positive margin leaves the clamp at once
+    cap_commit_limit(100200);
+    cap_windows(1, $sformatf("RATIO_MIN %0d, positive margin", floors[j]));
+    check(effective == RATIO_ONE || cap_expected > effective,
+          $sformatf("RATIO_MIN %0d: cap %0d stayed at the clamp", floors[j], cap_expected));
+    $display("RATIO_MIN %0d acts as %0d: cap at %0d, %0d one window after the margin turned positive", floors[j],
+             effective, effective, cap_expected);
+  end
 endtask

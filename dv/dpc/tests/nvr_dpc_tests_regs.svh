@@ -192,11 +192,10 @@ task automatic busy_setup();
   reg_write(REG_RAMP_INTERVAL, 8);
   reg_write(REG_PL1, 300000);
   reg_write(REG_PL2, 400000);
-  reg_write(REG_TAU, 32'h102);
-  if (pi_loaded) begin
-    reg_write(REG_PI_GAIN, (pi_ki << 16) | (pi_kp & 32'hFFFF));
-    reg_write(REG_PI_SHIFT, pi_shift);
-  end
+  if (!pi_loaded) load_pi_gains();
+  reg_write(REG_TAU, pi_tau);
+  reg_write(REG_PI_GAIN, (pi_ki << 16) | (pi_kp & 32'hFFFF));
+  reg_write(REG_PI_SHIFT, pi_shift);
   u_telemetry.start(97, 5);
   u_sensors.set_noise(4);
   enable_dpc(CTRL_W'((1 << CTRL_DROOP_EN) | (1 << CTRL_CAP_EN) | (1 << CTRL_PL1_EN) | (1 << CTRL_PL2_EN)));
