@@ -51,7 +51,10 @@ ci-checks-formal:
 	$(MAKE) formal FORMAL_JOBS=$(CI_FORMAL_JOBS)
 
 ci-checks-mutants:
-	$(MAKE) mutants MUTANT_JOBS=$(JOBS)
+	@status=0; \
+	$(MAKE) mutants MUTANT_JOBS=$(JOBS) || status=1; \
+	$(MAKE) mutants-dpc MUTANT_JOBS=$(JOBS) || status=1; \
+	exit $$status
 
 # Lint with Verilator and slang on each shipped build
 lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-dpc-,$(BUILDS)) lint-format
