@@ -223,20 +223,17 @@ def bench_coverage_off(obj):
     return path
 
 
-def build(build_dir, name, jobs, cxx_opt="-O1"):
-    rails, phases = BUILDS[name]
-    obj = build_dir / (f"{name}_coverage" if coverage else name)
-    obj.mkdir(parents=True, exist_ok=True)
+def verilate(obj, top, arguments, jobs, cxx_opt):
+    """Verilate a testbench into obj and compile it, its test programs at PROGRAM_OPT. Returns the
+    binary, or None after printing the end of the build log."""
     # Registers without a reset start from random values in every run
     command = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O2",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--x-initial", "unique", "--x-assign", "unique",
-        f"-GNUM_RAILS={rails}", f"-GNUM_PHASES={phases}",
-        "--top-module", "nvr_tb", "-Mdir", str(obj), "-o", "nvr_tb",
+        "--top-module", top, "-Mdir", str(obj), "-o", top,
         "--output-split", "20000", "--output-groups", "0", "-j", str(jobs),
-        f"-I{ROOT / 'rtl'}", f"-I{DV / 'tb'}", f"-I{DV / 'tests'}", "-y", str(ROOT / "rtl"),
-    ] + (COVERAGE_FLAGS + [str(bench_coverage_off(obj))] if coverage else []) + [str(p) for p in sources()]
+    ] + arguments
     log = obj / "build.log"
     with open(log, "w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
@@ -244,7 +241,7 @@ def build(build_dir, name, jobs, cxx_opt="-O1"):
             # Program files take the flags and precompiled header of the slow files, because a
             # header precompiled at another optimization level is refused
             wrapper = obj / "nvr_build.mk"
-            rules = "include Vnvr_tb.mk\n"
+            rules = f"include V{top}.mk\n"
             programs = " ".join(program_objects(obj))
             if programs:
                 rules += (f"{programs}: override OPT_FAST = $(OPT_SLOW)\n"
@@ -256,10 +253,21 @@ def build(build_dir, name, jobs, cxx_opt="-O1"):
                  f"OPT_SLOW={PROGRAM_OPT}", f"OPT_GLOBAL={cxx_opt}"],
                 stdout=handle, stderr=subprocess.STDOUT)
     if result.returncode != 0:
-        print(f"build {name} failed, see {log}")
+        print(f"build {obj.name} failed, see {log}")
         print(log.read_text()[-3000:])
         return None
-    return obj / "nvr_tb"
+    return obj / top
+
+
+def build(build_dir, name, jobs, cxx_opt="-O1"):
+    rails, phases = BUILDS[name]
+    obj = build_dir / (f"{name}_coverage" if coverage else name)
+    obj.mkdir(parents=True, exist_ok=True)
+    arguments = [
+        f"-GNUM_RAILS={rails}", f"-GNUM_PHASES={phases}",
+        f"-I{ROOT / 'rtl'}", f"-I{DV / 'tb'}", f"-I{DV / 'tests'}", "-y", str(ROOT / "rtl"),
+    ] + (COVERAGE_FLAGS + [str(bench_coverage_off(obj))] if coverage else []) + [str(p) for p in sources()]
+    return verilate(obj, "nvr_tb", arguments, jobs, cxx_opt)
 
 
 def test_seed(test):

@@ -15,7 +15,7 @@ sys.dont_write_bytecode = True
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 
-from run_top import PROGRAM_OPT, Test, memory_jobs, program_objects, read_times, report, test_seed, write_times  # noqa: E402
+from run_top import Test, memory_jobs, read_times, report, test_seed, verilate, write_times  # noqa: E402
 
 DPC = ROOT / "dv" / "dpc"
 CASES = DPC / "tests" / "cases"
@@ -131,40 +131,13 @@ def build(build_dir, name, jobs, cxx_opt, design):
     obj = build_dir / name
     obj.mkdir(parents=True, exist_ok=True)
     sources = list(dict.fromkeys(design_sources(design)))
-
-    # Registers without a reset start from random values in every run
-    command = [
-        "verilator", "--cc", "--exe", "--main", "--timing", "--timescale", "1ps/1ps", "--assert", "-O2",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "--x-initial", "unique", "--x-assign", "unique",
+    arguments = [
+        "--timescale", "1ps/1ps",
         f"-GNUM_DOMAINS={domains}", f"-GSENSORS_PER_DOMAIN={sensors}", f"-GNUM_EVENTS={events}",
         f"-GNUM_RAILS={rails}",
-        "--top-module", "nvr_dpc_tb", "-Mdir", str(obj), "-o", "nvr_dpc_tb",
-        "--output-split", "20000", "--output-groups", "0", "-j", str(jobs),
         f"-I{design_folder(design)}", f"-I{DPC / 'tb'}", f"-I{DPC / 'tests'}", "-y", str(design_folder(design)),
     ] + [str(p) for p in sources + bench_sources()]
-    log = obj / "build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
-        if result.returncode == 0:
-            # The test programs compile at -O0, as in the regulator's runner
-            wrapper = obj / "nvr_build.mk"
-            rules = "include Vnvr_dpc_tb.mk\n"
-            programs = " ".join(program_objects(obj))
-            if programs:
-                rules += (f"{programs}: override OPT_FAST = $(OPT_SLOW)\n"
-                          f"{programs}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
-                          f"{programs}: $(VK_PCH_H).slow.gch\n")
-            wrapper.write_text(rules)
-            result = subprocess.run(
-                ["make", "-C", str(obj), "-f", wrapper.name, "-j", str(jobs), f"OPT_FAST={cxx_opt}",
-                 f"OPT_SLOW={PROGRAM_OPT}", f"OPT_GLOBAL={cxx_opt}"],
-                stdout=handle, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
-        print(f"build {name} failed, see {log}")
-        print(log.read_text()[-3000:])
-        return None
-    return obj / "nvr_dpc_tb"
+    return verilate(obj, "nvr_dpc_tb", arguments, jobs, cxx_opt)
 
 
 def run_one(binary, build_dir, build_name, test):
