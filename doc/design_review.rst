@@ -706,7 +706,8 @@ of the DPC interface specification.
        said no effect, another said it waits a whole window.
      - medium
      - A ``COMMIT`` whose second access cycle finds a commit pending has no effect.
-     - ``commit_at_window_end``
+     - the model's own checks. ``commit_at_window_end`` covers a commit pending in the last cycle
+       and one written in it, but no top-level test writes a second ``COMMIT`` there yet
    * - P7
      - A forced skip at a constant ratio drops up to 2 edges, so "within 2 of ``L * R / 65536``"
        did not hold across skips.

@@ -317,9 +317,10 @@ Command                   What it runs
 ``make test-dpc-top``     every top-level test on both builds, into ``build/dpc``, with
                           ``TEST_JOBS`` runs in parallel
 ``make test-dpc``         the three above, and part of ``make test``
-``make mutants-dpc``      the rows of ``dv/dpc/mutants.tsv`` selected by ``MUTANT_ROWS``
-                          (``--all`` for every row, ``--all --only M03,M17`` for some), each
-                          against its named test
+``make mutants-dpc``      the ``ci=yes`` rows of ``dv/dpc/mutants.tsv`` (part of ``make ci``),
+                          or the rows ``MUTANT_ROWS`` selects (``--all`` for every row,
+                          ``--all --only M03,M17`` for some), each against its named test
+``make formal-dpc``       the DPC's proofs in ``dv/dpc/formal``, one task per job
 ========================  ======================================================================
 
 ``dv/dpc/run_dpc.py <build folder> [--build large|small] [pattern ...]`` builds the testbench once
@@ -613,16 +614,15 @@ names the tests whose stimulus drives each case.
 Not yet covered
 ---------------
 
-* No DPC proof runs in ``make formal``. The plan's proofs at small sizes (the
-  emergency-to-edge bound, edge spacing and the floor, the ratio under every ceiling and the rise
-  limit, no event lost or counted twice at a window end, the computation bound, atomic commits and
-  the cap clamps) have not been run.
+* The DPC's proofs (``make formal-dpc``, 17 tasks, all unbounded) pass but do not run in
+  ``make formal`` or CI yet.
 * The DPC has no cover points. ``make test-dpc-units`` and ``make test-dpc-top`` take no coverage
   flag, and ``make coverage`` measures no DPC lines or branches.
-* Every row of ``dv/dpc/mutants.tsv`` has ``ci`` set to ``no``. ``make mutants-dpc`` selects no
-  row unless ``MUTANT_ROWS`` names some, and no DPC mutant runs in ``make ci``.
+* Twenty rows of ``dv/dpc/mutants.tsv`` are killed by their tests and run in CI. Ten survive
+  (M03, M07, M10, M11, M13, M14, M21, M24, M25, M30), have no new test and no equivalence proof,
+  and stay out of CI.
 * The trace has no record for the averages and margins. The model checks them only where a test
   reads ``AVG1``, ``AVG2``, ``MARGIN1`` or ``MARGIN2``, not in every window.
-* Review row P6 names commit_at_window_end, but that test does not write a second ``COMMIT`` in
-  the last cycle of a window while one is pending. Only the model self-checks do.
+* No top-level test writes a second ``COMMIT`` in the last cycle of a window while one is
+  pending (review row P6). Only the model self-checks do.
 * No top-level test saturates the measured energy. Only the model self-checks do.

@@ -5,7 +5,9 @@ regulates up to two output rails (an accelerator's core and memory rails, say) w
 interleaved phases between them, all on one 600 MHz clock. Each rail has its own timebase,
 compensator state, sequencer and fault handling. The only hardware the rails share is a pipelined
 multiply-accumulate unit in which each rail owns a fixed slot, so neither rail can delay or
-disturb the other. This is release 1.0.
+disturb the other. This is release 1.0. Its first companion block, the droop-response and
+power-capping controller (DPC), lives in the same repository with its own top, and is described
+in its own section below.
 
 ```
                  APB4                                   i_stage_fault
@@ -79,6 +81,7 @@ disturb the other. This is release 1.0.
 | `sw/` | C register header |
 | `scripts/` | coverage judge, proof runner, mutant runner, gain-table generator |
 | `.ci/run` | the CI entry point |
+| `rtl/nvr_dpc_*`, `dv/dpc/`, `doc/dpc_*`, `sw/nvr_dpc_regs.h` | the DPC: RTL with `nvr_dpc.f` and `nvr_dpc_lint.vlt`, testbench, model, clock unit testbench, proofs and mutant table, its documents and C header |
 
 ## Building and testing
 
@@ -89,9 +92,9 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds, Verible format check of every RTL file |
-| `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net (silent when it passes) |
-| `make test` | header check, model self-checks, unit testbenches, top-level tests on both builds, all from random initial state |
+| `make lint` | Verilator `-Wall` and slang on both builds of the regulator and of the DPC, Verible format check of every RTL file |
+| `make elab` | Yosys elaboration of both builds of each block, no latch (but the DPC's clock gates), loop, undriven or multiply driven net (silent when it passes) |
+| `make test` | header checks, model self-checks, unit testbenches, top-level tests on both builds, all from random initial state, then `make test-dpc` |
 | `make test-header`, `test-model`, `test-units`, `test-top` | the four parts of `make test` one at a time |
 | `make coverage` | `make test` built with coverage into its own folder, then the merged figures against their targets |
 | `make formal` | every proof in `dv/formal/`, one task per job |
@@ -101,6 +104,8 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 | `make area` | cells and flops per unit of the large build, from a synthesis that keeps every module |
 | `make pnr` | layout of the small build unit by unit, then cells, area, slack per corner, DRC and unrouted nets of each unit |
 | `make gls` | synthesis of the small build, its reset from X in Icarus, and `soft_start_regulates` on the netlist in Verilator |
+| `make test-dpc`, `test-dpc-model`, `test-dpc-units`, `test-dpc-top` | the DPC's model self-checks, clock unit testbench and top-level tests on both builds |
+| `make formal-dpc`, `mutants-dpc`, `synth-dpc`, `pnr-dpc` | the DPC's proofs, its mutant table (`ci=yes` rows unless `MUTANT_ROWS=--all`), synthesis of its large build, layout of its small build |
 | `bash .ci/run` | what CI runs: checks the tools, installs NumPy and SciPy, runs `make ci` and prints the total count |
 
 `JOBS` sets the number of cores (`make ci JOBS=2`).
@@ -108,8 +113,10 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 ## Measured results
 
 Each figure names the make target that measured it. The test, coverage, proof and mutant figures
-come from one run of `bash .ci/run` on a clean clone of this revision, except that the register
-test fix after it was checked by its own run, as noted. Targets are those of the requirements.
+come from one run of `bash .ci/run` on a clean clone of commit 6d4fecc. The commit after it, which
+builds both testbenches through one function, was checked by a build of both and a run of
+`soft_start_regulates`, `droop_response` and `refused_accesses` on the small builds and one
+mutant row of each table, not by another `.ci/run`. Targets are those of the requirements.
 
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
@@ -124,11 +131,11 @@ test fix after it was checked by its own run, as noted. Targets are those of the
 | Duty against the SciPy float reference, every recorded sequence, at N of 12 and 4, from a zero and from a preset start | 2^-12 of full scale | 0.0625 x 2^-12 | `make test` (`test-model`) |
 | Phase and gain margin of the coefficient sets, worst over every N of every set (S of 1, 2, 3, 4, 6 and 12 at 400 kHz, 1 MHz and 2 MHz) | 45 degrees, 6 dB | 49.1 degrees (S 4, 1 MHz), 6.9 dB (S 12, 400 kHz, one phase) | `make test` (`test-model`, `design_coefficients.py`) |
 | Unit testbenches | all pass | nvr_comp and nvr_dpwm, 266,155 checks passed | `make coverage` (its test run) |
-| Top-level tests, both builds | all pass | 150 passed, 2 failed and 1 known failure. The two failures were `refused_accesses` on both builds, which read the new `FEEDFORWARD` offset as an unmapped address. The test now reads the first unmapped offset, and in its own run after that fix `refused_accesses`, `random_registers_seed1` and `register_reset_values` pass on both builds (6 of 6) | `make coverage` (its test run) |
-| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 99.0% of lines (2324 of 2348), 97.2% of branches (635 of 653), every cover point hit | `make coverage` (`scripts/coverage.py`) |
+| Top-level tests, both builds | all pass | 152 passed and 1 known failure (below) | `make coverage` (its test run) |
+| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.8% of lines (2317 of 2346), 97.1% of branches (636 of 655), every cover point hit | `make coverage` (`scripts/coverage.py`) |
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
-| Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06 and M25 proved equivalent, M09 and M10 waived; 217 s on 8 cores | `make mutants` |
-| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 23 minutes on 8 cores, with two unit layouts, a synthesis and a testbench build beside it, and 102 minutes of CPU time (97 user, 5 system), so about 51 minutes on 2 cores by estimate. Not measured on 2 cores | `bash .ci/run` |
+| Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06 and M25 proved equivalent, M09 and M10 waived | `make mutants` |
+| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 42 minutes on 8 cores with the DPC's tests and mutants, while a layout routed with four threads and two testbench builds ran on the same machine. CPU time was not recorded and the run was not measured on 2 cores. The release 1.0 run took 102 minutes of CPU time, and the DPC adds roughly 45 (about 15 of test runs, its builds and model comparisons, and 172 s of mutants on 8 cores), so about 75 minutes on 2 cores by estimate | `bash .ci/run` |
 | Large build, cells and flops per unit | none set | see the table below, 173,421 cells and 16,874 flops with every module kept | `make area` |
 | Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 150,193 cells; setup before placement +52.7 ps at the slow corner (APB address into `o_slew_done` of rail 1 in nvr_ctrl) and +617.3 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 64,991 cells and 7,026 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
@@ -152,10 +159,13 @@ description discusses which per-phase logic could be shared.
 | total | 173,421 | 16,874 |
 
 Layout of the small build unit by unit (`make pnr`), slack in picoseconds. Every laid-out unit
-has every net routed and no router DRC violation. nvr_comp, nvr_ctrl, nvr_dpwm and nvr_phase were laid
-out from this revision's RTL. nvr_sense, nvr_share and nvr_prot were laid out from the previous
-revision, and their files have not changed since except the package, which gained the
-`FEEDFORWARD` field that they do not read.
+has every net routed and no router DRC violation. The layouts come from release 1.0's RTL and
+were not repeated here. Since then only nvr_comp changed, where the error gain now sums its
+partial products in pairs one stage earlier (a miter of the old and new unit passed a bounded
+proof of depth 6 from reset), so its row here and in the area table is from the RTL before
+that change. nvr_sense, nvr_share and nvr_prot were laid out from the revision before release
+1.0, and their files have not changed since except the package, which gained the `FEEDFORWARD`
+field that they do not read.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -204,9 +214,101 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
 - The add and shed monitor exempts a skipped period on the lowest duty seen since the phase's
   last rise, so a pulse dropped in a period whose duty falls to 0 later is not reported. The
   model does not check pulse placement either.
-- `sharing_400k` judges the sharing error without checking that the rail is in run, so a rail
-  that hands out no duty would pass it. With this revision's coefficient sets the rail is in run
-  and the sharing figures are real.
 - The coefficient sets keep their phase and gain margins, but 15 of the 18 sets take a single
   voltage sample of less than 60 codes of error at one phase without reaching a duty clamp, so a
   large disturbance at one phase can wind the filter against a clamp.
+
+## Droop-response and power-capping controller
+
+The DPC is the first companion block, usable alone: top `nvr_dpc_top`, package `nvr_dpc_pkg`,
+file list `rtl/nvr_dpc.f`, the DPC interface specification in `doc/dpc_interface.rst`, its design
+description, verification document and C header `sw/nvr_dpc_regs.h`. It shares no port, package or
+register with the regulator. It sits beside a processor's clock root, gates each clock domain's
+clock, withholds edges three cycles after a droop sensor reports an emergency, and holds the
+average power under two software limits by lowering the fraction of edges that reach the domains.
+The large build has 4 domains of 4 sensors, 8 events per domain and 2 telemetry rails, the small
+build 1 domain of 2 sensors, 8 events and 1 rail (parameters of `nvr_dpc_top`). This is its first
+revision, not yet a release.
+
+```
+   APB4    i_throttle_n                  i_sensor_*        i_event     i_telem_*
+    |          |                             |                |            |
++---v----------v---+ settings   +------------v+  L, W   +------v------------v---+
+|   nvr_dpc_ctrl   |----------->| nvr_dpc_sense|-------->|  nvr_dpc_meter        |
+| regs, commit,    |            +-------------+ lost    | windows, estimate,    |
+| status, throttle |                   |                | telemetry energy      |
++--------^---------+            +------v------+         +-----------+-----------+
+         | results              | nvr_dpc_    | holds,             | energies
+         |                      | droop       | entry              v
+         |                      +------+------+         +-----------------------+
+         |                             |                | nvr_dpc_limit         |
+         |                      +------v------+  cap    | averages, margins,    |
+         +----------------------| nvr_dpc_    |<--------| peak  -> nvr_dpc_cap  |
+                                | clock       |  peak   +-----------------------+
+                                +------+------+
+                                       |
+                                 o_domain_clk
+```
+
+Features:
+
+- Per-domain clock gating through an integrated clock gate, with the effective ratio (the fraction
+  of root edges, 1/64 to 1) the minimum of six ceilings: software, power cap, droop (emergency or
+  warn, held for `HOLD` cycles), sensor lost, throttle pin and peak.
+- A 16-bit phase-accumulator edge generator per domain. The ratio falls at once and rises by at
+  most `RAMP_STEP` per `RAMP_INTERVAL`. An emergency withholds the domain's edge three cycles after
+  the code is at the port, restarts the accumulator at the emergency ratio, and skips at most once
+  per enabled edge, so at most 64 cycles pass between enabled edges, or 128 across a forced skip.
+- Droop sensors with signed offset trim, masks, a warn deglitch over `WARN_COUNT` codes, timeouts
+  with a safe ratio, and per-sensor lowest margins cleared by their read.
+- Per-domain event counters at enabled edges, windows of 1,024 to 65,535 cycles, a weighted energy
+  estimate with leakage through one pipelined 16 by 16 multiplier, a measured energy from rail
+  telemetry, staleness and fallback, and 64-bit totals with a consistent pair read.
+- Two exponential averages (PL1, PL2) with exact convergence, peak checks on telemetry current
+  and window energy, and a PI cap controller with conditional integration and clamped integrator,
+  all published together 128 cycles after each window end.
+- APB4 registers with shadow copies committed at a window end, status with write-one-to-clear and
+  an interrupt, and trace outputs of the ratios and of each window.
+
+Measured results of the DPC. Targets are those of the plan.
+
+| Quantity | Target | Measured | Target that measured it |
+| --- | --- | --- | --- |
+| Lint and elaboration, both builds | no warning, no latch but the clock gates, no loop, undriven or multiply driven net | none | `make lint`, `make elab` |
+| Top-level tests, both builds, every model-checked run against the model | all pass | 79 of 79 runs pass (42 tests), every model comparison identical | `make test-dpc-top` |
+| Droop response | first forced-withheld edge exactly 3 cycles after the emergency code | exactly 3 cycles in every entry of every test, every domain | `make test-dpc-top` (`droop_response`, `emergency_full_ratio`, monitor) |
+| Edge spacing and floor | fewer than 1 edge of error at a constant ratio (2 more per forced skip), at most 64 cycles between enabled edges, 128 across a forced skip | worst spread 0.99998 edges, longest gaps 64 and 128 cycles | `make test-dpc-top` (`edge_spacing`, `ringing_at_floor`, monitor) |
+| Recovery | never faster than `RAMP_STEP` per `RAMP_INTERVAL` | every rise at most one step and at least one interval after the last, with settings of 0 and 1 included (for example 20 rises of at most 3,000 at least 10 cycles apart) | `make test-dpc-top` (`recovery_rate`, monitor) |
+| Domain isolation | domain 0's enables bit-identical with domain 1 busy and idle | 8,610 domain-0 enable and ratio records identical | `make test-dpc-top` (`isolation_bit_exact`) |
+| Power cap, step to 150% of PL1 at full ratio | A1 within 2% of PL1 from ten time constants, overshoot at most 5% | within 0.00% from 160 windows, overshoot 4.40% | `make test-dpc-top` (`cap_settle_release`) |
+| Power cap, release at 50% | back at the software ratio within ten time constants | back at 65,536 after 1 window | `make test-dpc-top` (`cap_settle_release`) |
+| Accuracy | every window energy, average, margin and cap ratio bit-identical to the model | identical in every model-checked run | `make test-dpc-top` |
+| Model self-checks and clock unit testbench | all pass | 167 model checks; 6,703,594 clock unit checks | `make test-dpc-model`, `make test-dpc-units` |
+| Default PI gains, both loops | 45 degrees, 6 dB | PL1 (K1 4) 67.8 degrees and 13.0 dB, PL2 (K2 3) 50.3 degrees and 6.7 dB | `dv/dpc/model/design_gains.py` |
+| Proofs at small sizes | all pass, each bounded proof with its depth | 17 of 17, all unbounded (k-induction of depth 3 or 4, or PDR) | `make formal-dpc` (outside CI) |
+| Mutants | every row killed or proved equivalent, at most two waived | 20 of 30 killed and run in CI, 10 survive (below) | `make mutants-dpc` |
+| Large build, synthesis before placement | 600 MHz at both corners | 64,701 cells (estimate 15,000 to 30,000); setup +226.8 ps slow and +841.4 ps fast; hold +19.3 ps slow and -13.3 ps fast with no clock tree yet | `make synth-dpc` |
+| C header against the package | all defines match | 362 checks | `make test-header` |
+
+Known issues of the DPC:
+
+- Ten of the thirty mutant rows survive their tests and stay out of CI: M03 (a sensor's
+  emergency state not held across a missing strobe), M24 and M25 (the cap's clamp compares at
+  equality, where M24 by reasoning gives the same value), M11 (the clock gate's test enable,
+  which exists only in the synthesized cell, so no simulation reaches it), and M07, M10, M13,
+  M14, M21 and M30, which move a
+  loop or generate bound one past an array or change an elaboration-time check. None has been
+  proved equivalent yet, and no new test was written for them.
+- No line, branch or cover-point coverage is measured for the DPC, and its proofs are not in CI.
+- No layout of the DPC has completed yet (`make pnr-dpc` on the small build), and no gate-level
+  simulation of its netlist has been run.
+- The large build synthesizes to 64,701 cells against the plan's estimate of 15,000 to 30,000, so
+  a whole-block layout of it is past the 40,000-cell guide.
+- The default gains need `K2` of at least 3. With `K2` of 1 or 2 no gain set keeps both loops
+  inside 45 degrees and 6 dB with at most 5% overshoot (lowest 10.87% and 6.03%). The overshoot at
+  the design point is 4.40% against 5%, so there is little headroom.
+- A change of `WINDOW` changes the cap loop's gain, and software must move `PI_SHIFT` or the gains
+  with it (DPC interface specification, Window computation). With the default `PI_SHIFT` of 0
+  and the design script's gains, a shorter window has to be met by scaling `KP` and `KI`.
+- `nvr_dpc_limit` still drives a margin-saturation pulse that no status bit uses, because margins
+  saturate without a status bit (design review P4).
