@@ -81,13 +81,14 @@ APB4
 
 Every transfer takes exactly one wait state. ``o_pready`` is low in the first cycle of the access
 phase (``i_psel`` and ``i_penable`` high) and high in the second, together with ``o_prdata`` and
-``o_pslverr``. A write takes effect on the clock edge that ends its second access cycle. The read word is
-taken in the first access cycle, so a read returns the register contents as they were in that
-cycle, and a change at the edge that ends it is not seen. A ``FAULT_LOG`` read removes the head
-only if the log held a record in the first access cycle. Byte strobes apply
-to writes of read-write fields: a byte with its strobe low keeps its value. For write-one
-(command and clear) bits only strobed bytes count. ``i_pstrb`` is ignored on reads and
-``i_pprot`` is ignored always.
+``o_pslverr``. A write takes effect on the clock edge that ends its second access cycle, except
+that a ``PHASE_ISO`` clear, a fault clear and an ``OVERFLOW`` clear act in the cycle after that
+edge. The read word is taken in the first access cycle, so a read returns the register contents
+as they were in that cycle, and a change at the edge that ends it is not seen. A ``FAULT_LOG``
+read removes the head in the cycle after it completes, and only if the log held a record in the
+first access cycle. Byte strobes apply to writes of read-write fields: a byte with its strobe
+low keeps its value. For write-one (command and clear) bits only strobed bytes count.
+``i_pstrb`` is ignored on reads and ``i_pprot`` is ignored always.
 
 Refusals are decided from the state in the first access cycle, and the healthy-phase check of
 an ``EN`` write uses the phase states of the cycle before. A refused transfer completes with
@@ -221,12 +222,12 @@ Sample grid
 
 Each rail has a master counter that runs from 0 to ``P - 1`` while the rail is not off and is
 held at 0 while it is off. The cycle in which it is 0 after counting is the rail's period
-boundary. Let ``S`` be the number of phases assigned to the rail and
-``step(N) = (P * recip(N)) >> 16`` with the constant table ``recip(N) = floor(65536 / N)`` for
-``N`` from 1 to 12. The rail's sample events are the cycles in which the master counter equals
-``k * step(S)`` for ``k`` from 0 to ``S - 1``, and ``o_vadc_start`` pulses in the cycle after
-each. ``S`` cannot change while the rail is on. Shedding, adding and isolating phases leave the
-grid alone.
+boundary. A cycle in which the rail is off is not a boundary. Let ``S`` be the number of phases
+assigned to the rail and ``step(N) = (P * recip(N)) >> 16`` with the constant table
+``recip(N) = floor(65536 / N)`` for ``N`` from 1 to 12. The rail's sample events are the cycles
+in which the master counter equals ``k * step(S)`` for ``k`` from 0 to ``S - 1``, and
+``o_vadc_start`` pulses in the cycle after each. ``S`` cannot change while the rail is on.
+Shedding, adding and isolating phases leave the grid alone.
 
 Voltage trim
 ~~~~~~~~~~~~
@@ -254,8 +255,8 @@ The reference model must reproduce the following bit for bit. ``sat32`` saturate
 2. Droop: ``D = min((R_LL * max(I_rail, 0)) >> 16, 4095)`` with ``R_LL`` from ``DROOP`` and
    ``I_rail`` the rail current of the most recent boundary (``R_LL`` as it was when that current
    arrived), recomputed by the time
-   ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from soft start until the first
-   rail current arrives.
+   ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from the first cycle of a soft
+   start until the rail current of a boundary after that cycle arrives.
 3. Products: each coefficient ``c`` multiplies a 32-bit operand. Error terms use
    ``e' << 16`` and output terms use the history value ``y``. A product is
    ``round20(c * operand)``.
@@ -287,7 +288,8 @@ error terms, and in steady state (``e`` near 0) it does not move the duty. For e
 
 The limits ``DMIN`` and ``DMAX``, the boost settings and ``Nd`` are latched with the sample
 together with ``T`` and ``D``. An update still in flight when the rail leaves soft start or run, or protection
-leaves normal, is abandoned and produces no duty, and the on-time is 0 from the next cycle.
+leaves normal, is abandoned and produces no duty, and the on-time is 0 from the next cycle. A
+duty due in the first cycle in which the rail no longer accepts samples is still traced.
 
 The filter is ``u = b0 e'[n] + b1 e'[n-1] + b2 e'[n-2] + b3 e'[n-3] + a1 y[n-1] + a2 y[n-2] + a3 y[n-3]``.
 For SciPy this is ``b = [b0, b1, b2, b3]`` and ``a = [1, -a1, -a2, -a3]``.
@@ -493,14 +495,18 @@ State             Behaviour
 OFF               master counter held, no requests, phases off with enables low
 SOFT_START        target waits for the first sample, then slews from it to ``VTARGET``, UV masked
 RUN               target slews to each committed ``VTARGET``
-FAULT             prot state is crowbar, hiccup or latched; compensator history cleared
+FAULT             prot state crowbar, hiccup or latched in the cycle before, compensator
+                  history cleared
 ================  ==========================================================================
 
 Setting ``EN`` moves an off rail to soft start, which enters run once the slewed target, loaded
-from the first sample, equals the committed target (see `Slewing`_). Clearing ``EN`` moves the rail to off at once from any state and clears
-its fault response, hiccup retry count and effective OV/UV window. A rail fault moves the rail to
+from the first sample, equals the committed target (see `Slewing`_). Clearing ``EN`` moves the
+rail to off at once from any state, and one cycle later the protection state returns to normal
+and the hiccup retry count and effective OV/UV window are cleared. A rail fault moves the rail to
 FAULT. A hiccup restart or a fault clear of a latched rail with ``EN`` set starts a new soft
-start.
+start. The rail state changes one cycle after the protection state. In the first cycle of a fault
+``STATUS`` shows soft start or run with the new protection state, and in the first cycle after a
+hiccup restart or a fault clear it shows fault with protection normal.
 
 Slewing
 ~~~~~~~
@@ -515,7 +521,8 @@ Soft start begins its ramp at the output's present voltage. From the first cycle
 the compensator takes in this soft start, that is, the first sample handed over while the rail
 is in soft start with protection normal. In cycle ``h`` the target is that sample's trimmed code
 ``v`` with fraction 0, and the sample's error is formed against it, so
-``e[0] = sat16(v - D - v) = -D`` (normally 0, because ``D`` is 0 until the first rail current).
+``e[0] = sat16(v - D - v) = -D`` (normally 0, because ``D`` is 0 until the rail current of the
+first boundary in the soft start arrives).
 From then on ``T`` moves one step per cycle as in run, so in cycle ``h + k`` it is ``v`` moved
 ``k`` steps toward the committed target, up or down. For example, with ``v = 1000``,
 ``VTARGET = 1600`` and ``SLEW_RATE = 0x0100``, ``T`` reads 1000 in cycle ``h`` and 1001 in cycle
@@ -580,9 +587,12 @@ it names after a commit is the active bank. A swap takes effect at the first par
 starts after the commit, and the old bank stays in use until the last duty computed from it has
 been issued. ``STATUS.SWAP_DONE`` is low from a commit request that changes ``BANK.SELECT`` until no duty in
 flight and no partial sum uses the old bank, and it is always low in the cycle after such a
-commit. The active-bank bit changes in the same cycle that ``COMMIT_PENDING`` falls. Every rise
-of ``SWAP_DONE`` raises the swap-done interrupt, including after a bank change on a rail that is
-off.
+commit. It rises in the cycle after the last duty from the old bank is traced. When the rail
+stops accepting samples before that duty, it rises in the cycle after the first cycle in which
+the rail no longer accepts samples, and when the rail does not accept samples in the cycle of the
+commit (an off rail, say), two cycles after the commit. The active-bank bit changes in the same
+cycle that ``COMMIT_PENDING`` falls. Every rise of ``SWAP_DONE`` raises the swap-done interrupt,
+including after a bank change on a rail that is off.
 
 Phase management
 ----------------
@@ -598,7 +608,8 @@ them, directly (no wake time). An added phase goes to waking, raises its enable,
 ``WAKE * 16`` cycles, becomes active and starts its first period at its own slot offset. A shed
 active phase goes to shedding. It leaves ``N`` at once, completes the period it is in, including
 its pulse, and then goes off with its enable low. A shed waking phase goes off at once, because
-it has never driven.
+it has never driven. When the protection state goes to hiccup or latched, every phase of the rail
+that is not isolated goes off in the next cycle, a shedding one included.
 
 Adds
 ~~~~
@@ -619,8 +630,9 @@ When several apply in one update the largest goal is used, and no goal exceeds `
 Load decisions
 ~~~~~~~~~~~~~~
 
-With ``AUTO`` set, every boundary of a rail in run has a decision, made in its update cycle 2
-cycles after its rail current (6 cycles after the boundary). The rail current ``I`` is compared
+With ``AUTO`` set, every boundary whose update cycle finds the rail in run with protection normal
+has a decision, made in that update cycle 2 cycles after its rail current (6 cycles after the
+boundary). The rail current ``I`` is compared
 with ``N * ADD_LEVEL``, ``(N - 1) * SHED_LEVEL`` and ``n * ADD_LEVEL`` for ``n`` from 1 to 11,
 all strictly and with ``N`` and the levels of the cycle of the rail current. ``PHASE_MIN``,
 ``PHASE_MAX``, ``DEBOUNCE``, ``AUTO`` and the phase states are those of the update cycle.
@@ -749,9 +761,11 @@ current ADC timeout        no strobe for ``IADC_TIMEOUT`` cycles while the     i
                            phase is waking, active or shedding
 =========================  ==================================================  ===================
 
-Current ADC silence counts from the later of the last strobe and the phase's wake, so a phase
-whose ADC was silent while it was off is isolated only after ``IADC_TIMEOUT`` cycles of waking,
-active or shedding.
+A phase whose ADC sent no strobe in cycles ``L + 1`` to ``L + IADC_TIMEOUT``, where ``L`` is the
+later of its last strobe and the update that made it waking (or active in soft start), is
+detected in cycle ``L + IADC_TIMEOUT + 2``, also when its shed ends in that cycle and
+``PH_STATUS`` reads off there. A phase whose ADC was silent while it was off is therefore isolated
+only after ``IADC_TIMEOUT`` cycles of waking, active or shedding.
 
 Dead-phase detection looks only at the captures of pulsed periods, the periods with a rising
 edge. A pulsed period in which the phase was high for at least ``DEAD_MIN_ON`` cycles (and at
@@ -789,10 +803,12 @@ Phase isolation
 
 An isolated phase has high and low low from the cycle after detection and its enable low from the
 cycle after that (see `Power stages`_), whatever else is requested, until software clears it in
-``PHASE_ISO``. A clear while the cause is still present
-(stage fault high, or current ADC still silent) has no effect. The current ADC counts as silent
-when it has sent no strobe for ``IADC_TIMEOUT`` cycles, whatever the phase state. A cleared phase is off, healthy
-and unused. Isolations survive hiccups.
+``PHASE_ISO``. A ``PHASE_ISO`` clear acts in the cycle after its write completes. A clear while
+the cause is still present (stage fault high, or current ADC still silent) has no effect. The
+current ADC counts as silent when it has sent no strobe for ``IADC_TIMEOUT`` cycles, whatever the
+phase state. A cleared phase is off, healthy and unused. Isolations survive hiccups. The
+``PHASE_ISO`` bit and the ``PH_STATUS`` cause change one cycle before the ``PH_STATUS`` state, at
+an isolation and at a clear, and the cause reads 0 for a phase that is not isolated.
 
 Rail faults
 ~~~~~~~~~~~
@@ -810,10 +826,12 @@ no phase left         see `Phase management`_                                   
 
 Rail faults are detected only in soft start and run, and a voltage ADC timeout also in the
 crowbar. Each ``i_vadc_valid`` strobe answers the oldest outstanding request of its rail, and a
-strobe with no request outstanding answers none. Requests are tracked in soft start, run and the
+strobe with no request outstanding answers none. A request that has raised its timeout stays
+outstanding until a strobe answers it. Requests are tracked in soft start, run and the
 crowbar, so a rail enters soft start with nothing outstanding, and each request left unanswered
 raises the timeout once. In the crowbar the rail's phases that have their enable high are held
-low until a sample at or below ``OV_RELEASE`` arrives, and then they go off.
+low until a sample at or below ``OV_RELEASE`` arrives, and then they go off at most two cycles
+after the cycle that ends the crowbar.
 
 A request issued in cycle ``R`` (``o_vadc_start`` high) that no strobe answers in cycles
 ``R + 1`` to ``R + VADC_TIMEOUT`` raises the timeout in cycle ``R + VADC_TIMEOUT + 1``. This
@@ -835,7 +853,8 @@ rail fault. When the timeout meets another request in the same cycle, the outcom
   goes off and the timeout is not logged. A timeout raised one cycle earlier is logged, and the
   rail goes off in the next cycle.
 * An OV sample and a timeout in the same cycle of run are both logged and the crowbar starts, as
-  for OV meeting any other rail fault.
+  for OV meeting any other rail fault. The next strobe then answers the timed-out request, so a
+  later request that no strobe answers in time raises a timeout in the crowbar and ends it.
 
 A rail that is off after a fault waits in hiccup for ``HICCUP_TIME * 1024`` cycles (one cycle
 when ``HICCUP_TIME`` is 0) and
@@ -846,14 +865,16 @@ until a fault clear (in any protection state) or the rail turning off. A hiccup 
 same cycle as a fault clear is the first restart of a new series. A hiccup restart that
 would exceed a nonzero ``RETRY_LIMIT`` of consecutive restarts, or would find no healthy
 assigned phase, latches instead and logs a retry-limit record. Writing ``CTRL.FAULT_CLEAR``
-leaves the latched state. A retry-limit latch also raises the rail fault interrupt, so software
-learns that the rail has given up.
+leaves the latched state. A fault clear, like a ``PHASE_ISO`` clear, acts in the cycle after its
+write completes, and that is its cycle wherever it meets another event. A retry-limit latch also
+raises the rail fault interrupt, so software learns that the rail has given up.
 
-The effective window starts as the active OV and UV codes. At each commit it widens to include
-the new window (the higher OV and the lower UV of the effective and new codes). It narrows to the
-new window once the slew has ended and a sample lies inside the new window (samples in the commit
-cycle and the cycle after it are not used for this). ``WINDOW`` shows the
-effective codes.
+The effective window starts as the active OV and UV codes. In the cycle after a commit is seen,
+the window widens to include the new one (the higher OV and the lower UV of the effective and new
+codes), so a sample handed over in the cycle the commit is seen is still judged against the
+window before it. It narrows to the new window once the slew has ended and a sample lies inside
+the new window (samples handed over in the cycle the commit is seen and the cycle after it are
+not used for this). ``WINDOW`` shows the effective codes.
 
 For example, a rail runs at target 1800 with OV 1900 and UV 1700, and software commits target
 1500 with OV 1600 and UV 1400. From the commit the window is 1400 to 1900, and a sample of 1650
@@ -870,12 +891,14 @@ event. Pending bits drain into a 16-entry FIFO one record per cycle, rail source
 sources, rail 0 before rail 1, phase 0 first, and lower fault code first within a rail or phase.
 The order holds among events pending in the same cycle, and an event one cycle later can be
 logged ahead of an earlier one of lower priority. A full log keeps its oldest records and the
-rest stay pending. An event whose own pending bit is
+rest stay pending. A record that waits for a place is in the log from the third cycle after the
+first access cycle of the ``FAULT_LOG`` read that frees one. An event whose own pending bit is
 still set sets the sticky ``OVERFLOW`` bit and gets no record. A phase fault event is raised only
 for a phase that is not yet isolated. A stage fault isolates a phase in any state, an unused one
 included. When several faults of one phase arrive together, its cause is the lowest code and all
-are logged. A record reaches the head 3 cycles after its event at the earliest, then one record
-follows per cycle.
+are logged. A rail record reaches the head 3 cycles after its event at the earliest, and a phase
+record 2 cycles after its detection, the last cycle in which ``PH_STATUS`` shows the phase's old
+state. Then one record follows per cycle.
 
 A record is ``{valid, code[3:0], rail, phase[3:0], stamp[15:0]}`` at bits 31, 27:24, 20, 19:16
 and 15:0. The stamp is bits 25:10 of ``TIME`` at the time the record is written. Reading
@@ -885,8 +908,14 @@ when the log is empty.
 Interrupt
 ~~~~~~~~~
 
-Each bit of ``IRQ_STATUS`` is set by its event and cleared by writing 1. ``o_irq`` is high, one
-cycle later, while any bit is set in both ``IRQ_STATUS`` and ``IRQ_MASK``.
+Each bit of ``IRQ_STATUS`` is set by its event and cleared by writing 1. A bit is set in the
+cycle after the register that reports its event first shows it (the new protection state in
+``STATUS``, ``COMMIT_PENDING`` low, ``SLEW_DONE`` or ``SWAP_DONE`` high, the record in
+``FAULT_LOG_STATUS``, ``OVERFLOW`` turning on, a new ``OVERRUN`` count), except bit 2, which is
+set in the cycle ``PH_STATUS`` first shows the phase isolated. A commit on an off rail counts as
+shown in the cycle after its write. Bit 4 is set only when ``OVERFLOW`` turns on.
+``o_irq`` is high, one cycle later, while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_MASK``.
 
 Requests that meet
 ------------------
@@ -1056,9 +1085,12 @@ The assigned and healthy counts follow the map, so after reset they read ``NUM_P
 rail 0 and 0 for rail 1.
 
 The telemetry averages are exponential: ``A += ((x << 4) - A) >>> TELEM_SHIFT`` at each trimmed
-sample for ``TELEM_V`` and at each boundary for ``TELEM_I``. An average changes 3 cycles after its
-sample or boundary. A sample that arrives while an update is in flight is held, and a later one
-replaces it, so a strobe stream faster than one every 3 cycles loses updates. They are zero while the rail is off.
+sample for ``TELEM_V`` and at each boundary for ``TELEM_I``. ``TELEM_V`` changes 3 cycles after
+its trimmed sample is handed over (7 cycles after ``i_vadc_valid``), and ``TELEM_I`` 3 cycles
+after the rail current of its boundary arrives (7 cycles after the boundary), each with the
+``TELEM_CFG`` shift of the cycle after that hand-over or arrival. A sample that arrives while an
+update is in flight is held, and a later one replaces it, so a strobe stream faster than one
+every 3 cycles loses updates. They are zero while the rail is off.
 
 Coefficients
 ~~~~~~~~~~~~
