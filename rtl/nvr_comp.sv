@@ -30,7 +30,6 @@ module nvr_comp
     output logic        [NUM_RAILS-1:0][    DUTY_W-1:0] o_duty,
     output logic        [NUM_RAILS-1:0][  ONTIME_W-1:0] o_ontime,
     output logic        [NUM_RAILS-1:0][           1:0] o_bank_in_use,
-    output logic        [NUM_RAILS-1:0]                 o_active_bank,
     output logic        [NUM_RAILS-1:0]                 o_swap_done,
     output logic        [NUM_RAILS-1:0][ OVERRUN_W-1:0] o_overrun_count
 );
@@ -98,7 +97,6 @@ module nvr_comp
         .o_duty              (o_duty[rail]),
         .o_ontime            (o_ontime[rail]),
         .o_bank_in_use       (o_bank_in_use[rail]),
-        .o_active_bank       (o_active_bank[rail]),
         .o_swap_done         (o_swap_done[rail]),
         .o_overrun_count     (o_overrun_count[rail])
     );

@@ -42,7 +42,6 @@ module nvr_comp_rail
     output logic        [    DUTY_W-1:0] o_duty,
     output logic        [  ONTIME_W-1:0] o_ontime,
     output logic        [           1:0] o_bank_in_use,
-    output logic                         o_active_bank,
     output logic                         o_swap_done,
     output logic        [ OVERRUN_W-1:0] o_overrun_count
 );
@@ -592,14 +591,12 @@ module nvr_comp_rail
 
   // Bank status
   //
-  // The bank in use is registered from the settings of the cycle before, so in the cycle after a
-  // commit changes the bank it still describes the old one. We report swap done low in that cycle
-  // to avoid showing the old bank as free one cycle early.
+  // Swap done is registered from the settings of the cycle before, so in the cycle after a commit
+  // changes the bank it still describes the old one. The register block masks that cycle with its
+  // own active bank.
   logic [1:0] in_use_nxt;
   logic [1:0] in_use_r;
-  logic       last_bank_r;
   logic       swap_done_r;
-  logic       bank_changed;
 
   always_comb begin
     in_use_nxt = '0;
@@ -617,7 +614,6 @@ module nvr_comp_rail
       inflight_r  <= 1'b0;
       cur_r       <= '0;
       in_use_r    <= 2'b01;
-      last_bank_r <= 1'b0;
       swap_done_r <= 1'b1;
     end else begin
       pend_bank_r <= pend_bank_nxt;
@@ -625,15 +621,12 @@ module nvr_comp_rail
       inflight_r  <= inflight_nxt;
       cur_r       <= cur_nxt;
       in_use_r    <= in_use_nxt;
-      last_bank_r <= i_rail_cfg.bank_select;
       swap_done_r <= !in_use_nxt[!i_rail_cfg.bank_select];
     end
   end
 
-  assign bank_changed  = (last_bank_r != i_rail_cfg.bank_select);
   assign o_bank_in_use = in_use_r;
-  assign o_active_bank = i_rail_cfg.bank_select;
-  assign o_swap_done   = swap_done_r && !bank_changed;
+  assign o_swap_done   = swap_done_r;
 
   // Overrun count, saturating
   logic [OVERRUN_W-1:0] overrun_count_r;
@@ -833,12 +826,11 @@ module nvr_comp_rail
   endproperty
   a_bank_reported :
   assert property (p_bank_reported);
-  // Swap done only when neither the next partial nor an output in flight uses the inactive bank
+  // Swap done only when the next partial and any output in flight share the one bank in use
   property p_swap_done_free;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_swap_done |-> !o_bank_in_use[!o_active_bank]
-                 && (!accept_r || (pend_bank_r == o_active_bank))
-                 && (!inflight_r || (cur_bank_r == o_active_bank));
+    @(posedge i_clk) disable iff (!i_rst_n) o_swap_done |-> $onehot(
+        o_bank_in_use
+    ) && o_bank_in_use[pend_bank_r] && (!inflight_r || o_bank_in_use[cur_bank_r]);
   endproperty
   a_swap_done_free :
   assert property (p_swap_done_free);

@@ -54,7 +54,6 @@ module nvr_ctrl
 
     // Compensator
     input logic [NUM_RAILS-1:0][          1:0] i_bank_in_use,
-    input logic [NUM_RAILS-1:0]                i_active_bank,
     input logic [NUM_RAILS-1:0]                i_swap_done,
     input logic [NUM_RAILS-1:0][OVERRUN_W-1:0] i_overrun_count,
 
@@ -234,7 +233,6 @@ module nvr_ctrl
         .i_vsample           (i_vsample[r]),
         .i_rail_current_valid(i_rail_current_valid[r]),
         .i_rail_current      (i_rail_current[r]),
-        .i_active_bank       (i_active_bank[r]),
         .i_swap_done         (i_swap_done[r]),
         .i_overrun_count     (i_overrun_count[r]),
         .i_active_count      (i_active_count[r]),
@@ -308,7 +306,9 @@ module nvr_ctrl
 `ifndef SYNTHESIS
   // Refused writes change nothing
   a_refused_write_no_effect :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && o_pslverr |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n && o_pready && o_pslverr
+  ) |-> $stable(
       o_rail_direct
   ) && $stable(
       o_phase_cfg

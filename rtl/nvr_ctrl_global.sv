@@ -60,6 +60,16 @@ module nvr_ctrl_global
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
+  function automatic logic [NUM_RAILS-1:0] healthy_rails(input logic [NUM_PHASES-1:0] assigned,
+                                                         input logic [NUM_PHASES-1:0] isolated,
+                                                         input logic [NUM_PHASES-1:0] rail);
+    logic [NUM_RAILS-1:0] healthy;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      healthy[r] = |(assigned & ~isolated & (rail ^~{NUM_PHASES{1'(r)}}));
+    end
+    return healthy;
+  endfunction
+
   logic [    NUM_PHASES-1:0] assign_r;
   logic [    NUM_PHASES-1:0] rail_r;
   logic [    NUM_PHASES-1:0] iso_clear_r;
@@ -108,14 +118,14 @@ module nvr_ctrl_global
       && (((i_check_offset == REG_PHASE_ASSIGN[7:0]) && (|assign_moves))
           || ((i_check_offset == REG_PHASE_RAIL[7:0]) && (|rail_moves)));
 
-  // Healthy assigned phases per rail, for the enable check
+  // Healthy assigned phases per rail, for the enable check. The flag describes the cycle before,
+  // so its reset value is taken from the reset map with no phase isolated, to avoid refusing an
+  // EN write in the first cycle after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      has_healthy_r <= '0;
+      has_healthy_r <= healthy_rails(ALL_PHASES, '0, '0);
     end else begin
-      for (int r = 0; r < NUM_RAILS; r++) begin
-        has_healthy_r[r] <= |(assign_r & ~i_isolated & (rail_r ^~{NUM_PHASES{1'(r)}}));
-      end
+      has_healthy_r <= healthy_rails(assign_r, i_isolated, rail_r);
     end
   end
 
@@ -316,11 +326,17 @@ module nvr_ctrl_global
   )));
 
   a_pop_needs_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_pop_r |-> $past(!i_log_empty));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && log_pop_r |-> $past(
+      !i_log_empty
+  ));
 
   // A pop follows only a read whose first access cycle saw a record
   a_pop_matches_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       i_rst_n, 2
   ) && log_pop_r |-> $past(
       !i_log_empty, 2

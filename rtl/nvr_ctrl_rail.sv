@@ -53,7 +53,6 @@ module nvr_ctrl_rail
     input logic        [   VCODE_W-1:0] i_vsample,
     input logic                         i_rail_current_valid,
     input logic signed [RAIL_CUR_W-1:0] i_rail_current,
-    input logic                         i_active_bank,
     input logic                         i_swap_done,
     input logic        [ OVERRUN_W-1:0] i_overrun_count,
     input logic        [   COUNT_W-1:0] i_active_count,
@@ -245,10 +244,12 @@ module nvr_ctrl_rail
   logic        [      TARGET_W-1:0] slew_r;
   logic                             waiting_r;
   logic                             slew_done_r;
+  logic                             slew_done;
   logic                             fault_clear_r;
   logic                             slew_done_q;
   logic                             swap_done;
   logic                             swap_done_q;
+  logic                             last_bank_r;
   logic        [     OVERRUN_W-1:0] overrun_q;
 
   // Second-cycle write decode
@@ -384,6 +385,8 @@ module nvr_ctrl_rail
       case (state_r)
         RAIL_OFF: state_nxt = RAIL_SOFT_START;
         RAIL_SOFT_START: begin
+          // The register differs from slew_done only in the hand-over cycle, which is part of
+          // the wait, so it serves here and keeps the sample off this path
           if (i_prot_state != PROT_NORMAL) begin
             state_nxt = RAIL_FAULT;
           end else if (slew_done_r && !waiting_r) begin
@@ -543,6 +546,9 @@ module nvr_ctrl_rail
     end
   end
 
+  // Slew done against the target of this cycle, which in the hand-over cycle is the loaded sample
+  assign slew_done = load ? (i_vsample == goal) : slew_done_r;
+
   // No sinking while the soft start ramp rises from a charged output. A preset duty matches the
   // output, so with a legal VIN_GAIN the phases switch synchronously from their first pulse.
   logic preset_on;
@@ -585,23 +591,27 @@ module nvr_ctrl_rail
       .o_average(telem_i)
   );
 
-  // Swap done as software sees it, low while a bank change waits for its commit
-  assign swap_done = i_swap_done && !o_swap_pending;
+  // Swap done as software sees it. The compensator registers its flag against the bank of the
+  // cycle before, so we hold it low while a bank change waits for its commit and in the cycle
+  // after the active bank changes.
+  assign swap_done = i_swap_done && !o_swap_pending && (last_bank_r == active_r.bank_select);
 
   // Interrupt events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slew_done_q <= RST_STATUS[STATUS_SLEW_DONE_BIT];
       swap_done_q <= RST_STATUS[STATUS_SWAP_DONE_BIT];
+      last_bank_r <= CFG_RESET.bank_select;
       overrun_q   <= '0;
     end else begin
-      slew_done_q <= slew_done_r;
+      slew_done_q <= slew_done;
       swap_done_q <= swap_done;
+      last_bank_r <= active_r.bank_select;
       overrun_q   <= i_overrun_count;
     end
   end
 
-  assign o_slew_done_rise = slew_done_r && !slew_done_q;
+  assign o_slew_done_rise = slew_done && !slew_done_q;
   assign o_swap_done_rise = swap_done && !swap_done_q;
   assign o_overrun_event  = (i_overrun_count != overrun_q);
 
@@ -620,9 +630,9 @@ module nvr_ctrl_rail
         word[STATUS_STATE_LSB+:STATUS_STATE_W] = state_r;
         word[STATUS_PROT_LSB+:STATUS_PROT_W] = i_prot_state;
         word[STATUS_COMMIT_PENDING_BIT] = pending_r;
-        word[STATUS_SLEW_DONE_BIT] = slew_done_r;
+        word[STATUS_SLEW_DONE_BIT] = slew_done;
         word[STATUS_SWAP_DONE_BIT] = swap_done;
-        word[STATUS_ACTIVE_BANK_BIT] = i_active_bank;
+        word[STATUS_ACTIVE_BANK_BIT] = active_r.bank_select;
         word[STATUS_ACTIVE_COUNT_LSB+:STATUS_ACTIVE_COUNT_W] = i_active_count;
         word[STATUS_ASSIGNED_COUNT_LSB+:STATUS_ASSIGNED_COUNT_W] = i_assigned_count;
         word[STATUS_HEALTHY_COUNT_LSB+:STATUS_HEALTHY_COUNT_W] = i_healthy_count;
@@ -663,7 +673,7 @@ module nvr_ctrl_rail
   assign o_commit = commit_r;
   assign o_state = state_r;
   assign o_target = slew_int;
-  assign o_slew_done = slew_done_r;
+  assign o_slew_done = slew_done;
   assign o_fault_clear = fault_clear_r;
   assign o_on = (state_r != RAIL_OFF);
   assign o_swap_pending = pending_r && (shadow_r.bank_select != active_r.bank_select);
@@ -706,6 +716,11 @@ module nvr_ctrl_rail
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slew_done_r == (slew_r == {active_r.vtarget, FRAC_W'(0)}));
 
+  // In the hand-over cycle slew done compares the loaded sample
+  a_slew_done_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load |-> (o_slew_done == (o_target == active_r.vtarget)));
+
   a_slew_zero_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !running |-> (slew_r == '0));
 
@@ -724,8 +739,9 @@ module nvr_ctrl_rail
       (state_r != RAIL_SOFT_START) |-> !released_r);
 
   a_release_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      released_r && (state_nxt == RAIL_SOFT_START) |=> released_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n && released_r && (state_nxt == RAIL_SOFT_START)
+  ) |-> released_r);
 
   a_released_not_rising :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) released_r |-> !o_soft_rising);
@@ -757,11 +773,6 @@ module nvr_ctrl_rail
   ) && (active_r.bank_select != $past(
       active_r.bank_select
   )) |-> !swap_done);
-
-  // Once the commit leaves pending, STATUS shows the new bank
-  a_status_bank_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !pending_r |-> (i_active_bank == active_r.bank_select));
 `endif
 
 endmodule

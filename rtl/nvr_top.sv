@@ -91,7 +91,6 @@ module nvr_top
   // Compensator
   logic         [ NUM_RAILS-1:0][  ONTIME_W-1:0] ontime;
   logic         [ NUM_RAILS-1:0][           1:0] bank_in_use;
-  logic         [ NUM_RAILS-1:0]                 active_bank;
   logic         [ NUM_RAILS-1:0]                 swap_done;
   logic         [ NUM_RAILS-1:0][ OVERRUN_W-1:0] overrun_count;
   logic         [ NUM_RAILS-1:0]                 error_valid;
@@ -172,7 +171,6 @@ module nvr_top
       .i_phase_avg_valid   (phase_avg_valid),
       .i_phase_avg         (phase_avg),
       .i_bank_in_use       (bank_in_use),
-      .i_active_bank       (active_bank),
       .i_swap_done         (swap_done),
       .i_overrun_count     (overrun_count),
       .i_share_trim        (share_trim),
@@ -266,7 +264,6 @@ module nvr_top
       .o_duty              (o_duty),
       .o_ontime            (ontime),
       .o_bank_in_use       (bank_in_use),
-      .o_active_bank       (active_bank),
       .o_swap_done         (swap_done),
       .o_overrun_count     (overrun_count)
   );
@@ -427,11 +424,15 @@ module nvr_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(o_pwm_high[phase] && o_pwm_low[phase]));
     a_isolated_off :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      isolated[phase] |=> !o_pwm_high[phase] && !o_pwm_low[phase]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n && isolated[phase]
+    ) |-> !o_pwm_high[phase] && !o_pwm_low[phase]);
     a_isolated_enable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      isolated[phase] |=> ##1 !o_stage_en[phase]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && $past(
+        i_rst_n && isolated[phase], 2
+    ) |-> !o_stage_en[phase]);
   end
 `endif
 

@@ -37,7 +37,6 @@ module nvr_comp_formal
   logic [NUM_RAILS-1:0][DUTY_W-1:0]     duty;
   logic [NUM_RAILS-1:0][ONTIME_W-1:0]   ontime;
   logic [NUM_RAILS-1:0][1:0]            bank_in_use;
-  logic [NUM_RAILS-1:0]                 active_bank;
   logic [NUM_RAILS-1:0]                 swap_done;
   logic [NUM_RAILS-1:0][OVERRUN_W-1:0]  overrun_count;
   logic [NUM_RAILS-1:0]                 error_valid;
@@ -66,7 +65,6 @@ module nvr_comp_formal
     .o_duty              (duty),
     .o_ontime            (ontime),
     .o_bank_in_use       (bank_in_use),
-    .o_active_bank       (active_bank),
     .o_swap_done         (swap_done),
     .o_overrun_count     (overrun_count)
   );
@@ -177,15 +175,7 @@ module nvr_comp_formal
     assert property (@(posedge i_clk) !checking_r || !i_rst_n || !tracking_r ||
                      (issued_r <= COUNT_W'(NUM_COEFS)));
 
-    // Swap done only when no partial and no output in flight uses the inactive bank
-    a_swap_done_free :
-    assert property (@(posedge i_clk) !checking_r || !i_rst_n || !swap_done[rail] ||
-                     (!bank_in_use[rail][!active_bank[rail]] &&
-                      (u_dut.g_rail[rail].u_rail.pend_bank_r == active_bank[rail]) &&
-                      (!u_dut.g_rail[rail].u_rail.inflight_r ||
-                       (u_dut.g_rail[rail].u_rail.cur_bank_r == active_bank[rail]))));
-
-    // Swap done is low in the cycle after the active bank changes, bank 0 after reset
+    // Swap done is registered against the bank of the cycle before, bank 0 after reset
     logic bank_q;
 
     always_ff @(posedge i_clk) begin
@@ -196,9 +186,13 @@ module nvr_comp_formal
       end
     end
 
-    a_swap_done_after_change :
-    assert property (@(posedge i_clk) !checking_r || !i_rst_n || first_r ||
-                     (bank_q == i_rail_cfg[rail].bank_select) || !swap_done[rail]);
+    // Swap done only when no partial and no output in flight uses the other bank
+    a_swap_done_free :
+    assert property (@(posedge i_clk) !checking_r || !i_rst_n || !swap_done[rail] ||
+                     (!bank_in_use[rail][!bank_q] &&
+                      (u_dut.g_rail[rail].u_rail.pend_bank_r == bank_q) &&
+                      (!u_dut.g_rail[rail].u_rail.inflight_r ||
+                       (u_dut.g_rail[rail].u_rail.cur_bank_r == bank_q))));
 
     // The next update starts only after the last one issued everything
     a_start_after_update :

@@ -23,7 +23,6 @@ module nvr_ctrl_formal
     input logic         [NUM_PHASES-1:0]                 i_phase_avg_valid,
     input logic signed  [NUM_PHASES-1:0][     CUR_W-1:0] i_phase_avg,
     input logic         [ NUM_RAILS-1:0][           1:0] i_bank_in_use,
-    input logic         [ NUM_RAILS-1:0]                 i_active_bank,
     input logic         [ NUM_RAILS-1:0]                 i_swap_done,
     input logic         [ NUM_RAILS-1:0][ OVERRUN_W-1:0] i_overrun_count,
     input logic signed  [NUM_PHASES-1:0][    TRIM_W-1:0] i_share_trim,
@@ -112,7 +111,6 @@ module nvr_ctrl_formal
       .i_phase_avg_valid   (i_phase_avg_valid),
       .i_phase_avg         (i_phase_avg),
       .i_bank_in_use       (i_bank_in_use),
-      .i_active_bank       (i_active_bank),
       .i_swap_done         (i_swap_done),
       .i_overrun_count     (i_overrun_count),
       .i_share_trim        (i_share_trim),
@@ -218,8 +216,13 @@ module nvr_ctrl_formal
   assign slew_base = (wait_ref && taken) ? {i_vsample[0], FRAC_W'(0)} : slew;
 
   always_ff @(posedge i_clk) begin
-    soft_q <= in_soft_start;
-    wait_q <= wait_ref && !taken;
+    if (!i_rst_n) begin
+      soft_q <= 1'b0;
+      wait_q <= 1'b0;
+    end else begin
+      soft_q <= in_soft_start;
+      wait_q <= wait_ref && !taken;
+    end
   end
 
   assign slew = dut.g_rail[0].u_rail.slew_r;
@@ -255,8 +258,9 @@ module nvr_ctrl_formal
   assert property (@(posedge i_clk)
       !live_r || !(wait_ref && taken) || (target[0] == i_vsample[0]));
 
+  // Slew done compares the target of its own cycle, the loaded sample in the hand-over cycle
   p_slew_done_exact :
-  assert property (@(posedge i_clk) !live_r || (slew_done[0] == (slew == goal)));
+  assert property (@(posedge i_clk) !live_r || (slew_done[0] == (slew_base == goal)));
 
   // Reachability of the cases above
   c_commit_running :
@@ -274,6 +278,9 @@ module nvr_ctrl_formal
 
   c_soft_start_load :
   cover property (@(posedge i_clk) live_r && wait_ref && taken && (i_vsample[0] != '0));
+
+  c_handover_done :
+  cover property (@(posedge i_clk) live_r && wait_ref && taken && slew_done[0] && (i_vsample[0] != '0));
 
   c_refused_while_pending :
   cover property (@(posedge i_clk) live_r && pending_q && pready && pslverr);

@@ -62,7 +62,6 @@ module nvr_comp_tb;
   logic [NUM_RAILS-1:0][DUTY_W-1:0] duty;
   logic [NUM_RAILS-1:0][ONTIME_W-1:0] ontime;
   logic [NUM_RAILS-1:0][1:0] bank_in_use;
-  logic [NUM_RAILS-1:0] active_bank;
   logic [NUM_RAILS-1:0] swap_done;
   logic [NUM_RAILS-1:0][OVERRUN_W-1:0] overrun_count;
 
@@ -89,7 +88,6 @@ module nvr_comp_tb;
       .o_duty              (duty),
       .o_ontime            (ontime),
       .o_bank_in_use       (bank_in_use),
-      .o_active_bank       (active_bank),
       .o_swap_done         (swap_done),
       .o_overrun_count     (overrun_count)
   );
@@ -256,8 +254,6 @@ module nvr_comp_tb;
               bank_in_use[r][item.value[1]],
               item.value[2][0]
               ));
-        check(active_bank[r] != item.value[1][0], $sformatf(
-              "rail %0d active bank %0b after the swap", r, active_bank[r]));
       end
       default: ;
     endcase
