@@ -17,6 +17,14 @@ module nvr_comp_droop
   localparam int PRODUCT_W = DROOP_W + CURRENT_W;
   localparam int SCALED_W = PRODUCT_W - DROOP_FRAC;
 
+  // The rail current is summed 4 cycles after its boundary, and acceptance starts in the first
+  // cycle of a soft start, so a current that arrives in the first 5 cycles of acceptance was
+  // summed at a boundary of the run before.
+  localparam int SUM_LATENCY = 4;
+  localparam int DROP_W = $clog2(SUM_LATENCY + 2);
+  localparam logic [DROP_W-1:0] DROP_CYCLES = DROP_W'(SUM_LATENCY + 1);
+
+  logic [              DROP_W-1:0] drop_count_r;
   logic [                     2:0] valid_r;
   logic [           CURRENT_W-1:0] current_r;
   logic [             DROOP_W-1:0] load_line_r;
@@ -33,6 +41,7 @@ module nvr_comp_droop
   // Negative current gives no droop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      drop_count_r <= DROP_CYCLES;
       valid_r      <= '0;
       current_r    <= '0;
       load_line_r  <= '0;
@@ -42,6 +51,10 @@ module nvr_comp_droop
       droop_r      <= '0;
     end else begin
       valid_r <= {valid_r[1:0], i_current_valid};
+      if (drop_count_r != '0) begin
+        drop_count_r <= drop_count_r - 1'b1;
+        valid_r[0]   <= 1'b0;
+      end
 
       if (i_current_valid) begin
         current_r   <= i_current[RAIL_CUR_W-1] ? '0 : i_current[CURRENT_W-1:0];
@@ -68,20 +81,37 @@ module nvr_comp_droop
   assign o_droop = droop_r;
 
 `ifndef SYNTHESIS
-  // New droop exactly four cycles after the rail current
-  property p_droop_latency;
-    @(posedge i_clk) disable iff (!i_rst_n) $changed(
-        droop_r
-    ) && !$past(
-        i_clear
-    ) && $past(
-        i_rst_n
-    ) |-> $past(
-        i_current_valid, 4
-    );
-  endproperty
+  // History from the cycles before, cleared in reset so that no check looks across it
+  logic                   started_r;
+  logic                   clear_prev_r;
+  logic [    VCODE_W-1:0] droop_prev_r;
+  logic [SUM_LATENCY-1:0] take_history_r;
+  logic                   take;
+
+  assign take = i_current_valid && (drop_count_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r      <= 1'b0;
+      clear_prev_r   <= 1'b1;
+      droop_prev_r   <= '0;
+      take_history_r <= '0;
+    end else begin
+      started_r      <= 1'b1;
+      clear_prev_r   <= i_clear;
+      droop_prev_r   <= droop_r;
+      take_history_r <= {take_history_r[SUM_LATENCY-2:0], take};
+    end
+  end
+
+  // New droop exactly four cycles after a rail current that is taken
   a_droop_latency :
-  assert property (p_droop_latency);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_r && !clear_prev_r && (droop_r != droop_prev_r) |-> take_history_r[SUM_LATENCY-1]);
+
+  // No droop while the currents of the run before are dropped
+  a_droop_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop_count_r != '0) |-> (droop_r == '0));
 `endif
 
 endmodule

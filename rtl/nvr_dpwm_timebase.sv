@@ -53,7 +53,11 @@ module nvr_dpwm_timebase
   assign o_counting_nxt = counting_nxt;
   assign o_count        = count_r;
   assign o_count_nxt    = count_nxt;
-  assign o_boundary     = boundary_r;
+
+  // The registered boundary was decided with the state of the cycle before, so a wrap can land in
+  // the first cycle of an off rail. We mask it with the present state, because no use of the
+  // boundary may see one in an off cycle.
+  assign o_boundary     = boundary_r && counting_nxt;
 
 `ifndef SYNTHESIS
   // Boundary only at count 0

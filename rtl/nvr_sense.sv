@@ -67,6 +67,8 @@ module nvr_sense
   logic [NUM_PHASES-1:0][ IGAIN_W-1:0] gain;
   logic [ NUM_RAILS-1:0][PERIOD_W-1:0] period;
   logic [ NUM_RAILS-1:0]               crowbar;
+  logic [ NUM_RAILS-1:0]               summed_valid;
+  logic [ NUM_RAILS-1:0]               run_kept_r;
 
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_trim
     assign zero[phase] = i_phase_cfg[phase].ioffset;
@@ -132,8 +134,27 @@ module nvr_sense
       .o_capture_width     (o_capture_width),
       .o_iadc_timeout      (o_iadc_timeout),
       .o_lone_dead         (o_lone_dead),
-      .o_rail_current_valid(o_rail_current_valid),
+      .o_rail_current_valid(summed_valid),
       .o_rail_current      (o_rail_current)
   );
+
+  // A rail current still in the adder tree when its rail turns off is dropped, so that a restart
+  // a few cycles later never sees the load of the run before. Boundaries are at least a period
+  // apart, so one flag per rail covers the one sum in flight.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_kept_r <= '0;
+    end else begin
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (i_rail_state[rail] == RAIL_OFF) begin
+          run_kept_r[rail] <= 1'b0;
+        end else if (i_boundary[rail]) begin
+          run_kept_r[rail] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_rail_current_valid = summed_valid & run_kept_r;
 
 endmodule

@@ -122,11 +122,14 @@ def main():
     boundaries = [cycle for cycle, _, _ in log["B"]]
     for cycle, _, count in log["B"]:
         check.ok(count == 0, f"@{cycle} boundary with master count {count}")
+        check.ok(rail.at(cycle)[0] != RAIL_OFF, f"@{cycle} boundary while the rail is off")
 
-    # Boundaries come every P
+    # Boundaries come every P while the rail stays on
     for first, second in zip(boundaries, boundaries[1:]):
         period = cfg.at(first)["period"]
-        if rail.at(first)[0] in (RAIL_SOFT_START, RAIL_RUN) and rail.at(second)[0] in (RAIL_SOFT_START, RAIL_RUN):
+        stayed_on = all(state != RAIL_OFF for _, (state, _) in rail.changes(first, second))
+        if stayed_on and rail.at(first)[0] in (RAIL_SOFT_START, RAIL_RUN) and \
+                rail.at(second)[0] in (RAIL_SOFT_START, RAIL_RUN):
             check.ok(second - first == period, f"@{second} boundary {second - first} after the last, P {period}")
 
     def segment(cycle):
