@@ -144,9 +144,17 @@ module nvr_comp_mac
   assign o_product       = product_r;
 
 `ifndef SYNTHESIS
+  // Look-back checks start in the second cycle after reset, so they never compare with a value
+  // from before the reset
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    past_valid_r <= i_rst_n;
+  end
+
   // Tags move one stage per cycle and are never created inside the pipeline
   property p_tag_progress;
-    @(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGES-1] |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n || !past_valid_r) valid_r[STAGES-1] |-> $past(
         valid_r[STAGES-2]
     );
   endproperty

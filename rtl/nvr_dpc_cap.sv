@@ -224,6 +224,17 @@ module nvr_dpc_cap
       (ready_r ? (ratio_next_r < RATIO_W'(RATIO_ONE)) : (cap_ratio_r < RATIO_W'(RATIO_ONE)));
 
 `ifndef SYNTHESIS
+  // Edges since the last reset
+  logic [2:0] since_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != '1) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
   // Window computation bound
   a_ready_at_publish :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -256,12 +267,14 @@ module nvr_dpc_cap
   // The multiplier sees the margin and the gain of its step
   a_product_p :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_r[STEP_P] |-> product_r == PRODUCT_W'(operand_r) * PRODUCT_W'($past(
+      (since_reset_r >= 3'd4) && step_r[STEP_P]
+      |-> product_r == PRODUCT_W'(operand_r) * PRODUCT_W'($past(
       i_kp, 4
   )));
   a_product_q :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_r[STEP_Q] |-> product_r == PRODUCT_W'(operand_r) * PRODUCT_W'($past(
+      (since_reset_r >= 3'd4) && step_r[STEP_Q]
+      |-> product_r == PRODUCT_W'(operand_r) * PRODUCT_W'($past(
       i_ki, 4
   )));
 

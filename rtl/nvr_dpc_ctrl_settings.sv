@@ -409,7 +409,7 @@ module nvr_dpc_ctrl_settings
 
   a_no_shadow_write_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && $past(
-      pending_r
+      i_rst_n && pending_r
   ) |-> $stable(
       global_shadow_r
   ) && $stable(

@@ -329,7 +329,9 @@ module nvr_dpc_ctrl_status
   )));
 
   a_sticky_only_set_or_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((sticky_r & ~$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> ((sticky_r & ~$past(
       sticky_r
   )) & ~$past(
       sticky_set

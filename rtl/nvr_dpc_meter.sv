@@ -304,7 +304,9 @@ module nvr_dpc_meter
   assert property (p_window_legal);
 
   property p_disable_at_end;
-    @(posedge i_clk) disable iff (!i_rst_n) $fell(
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && $fell(
         i_enable
     ) |-> $past(
         window_end_r
@@ -322,7 +324,7 @@ module nvr_dpc_meter
 
   property p_settings_steady;
     @(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_enable && !window_end_r
+        i_rst_n && i_enable && !window_end_r
     ) && i_enable |-> $stable(
         settings
     );

@@ -264,7 +264,9 @@ module nvr_dpc_meter_estimate
 
   // The accumulator sees a term only from the product stage of a started walk
   property p_sum_progress;
-    @(posedge i_clk) disable iff (!i_rst_n) sum_done_r |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && sum_done_r |-> $past(
         product_valid_r && product_last_r
     );
   endproperty

@@ -231,7 +231,9 @@ module nvr_dpc_meter_scale
   assert property (p_start_idle);
 
   property p_sum_progress;
-    @(posedge i_clk) disable iff (!i_rst_n) sum_done_r |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && sum_done_r |-> $past(
         scaled_valid_r && scaled_last_r
     );
   endproperty

@@ -656,21 +656,29 @@ module nvr_dpwm_phase
 
   // Dead time both ways
   a_dead_rise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       o_pwm_high
   ) |-> low_off_length_r >= (DEAD_W + 1)'(dead_r));
   a_dead_fall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       o_pwm_low
   ) |-> off_length_r >= (HIGH_GAP_W + 1)'(dead_r));
 
   // Minimum on-time unless forced off, minimum off-time always
   a_min_on :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
       o_pwm_high
   ) && !forced_r |-> pulse_length_r >= (HIGH_TIME_W + 1)'(min_on_r));
   a_min_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       o_pwm_high
   ) |-> off_length_r >= (HIGH_GAP_W + 1)'(min_off_r));
 

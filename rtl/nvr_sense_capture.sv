@@ -269,7 +269,9 @@ module nvr_sense_capture
 
   // A dead run has lasted a period of an active phase with the rule on
   a_run_dead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lone_dead |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_lone_dead |-> $past(
       run_r && active && i_dead_on && (run_age_r >= i_period)
   ));
 
@@ -286,14 +288,17 @@ module nvr_sense_capture
 
   // A pulsed period ends on a strobe
   a_peak_on_strobe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_capture_valid && (o_capture_width != '0) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_capture_valid && (o_capture_width != '0) |-> $past(
       i_iadc_valid
   ));
 
   // Silence level in any phase state, dropped by the next strobe
   a_timeout_silent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iadc_timeout |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_iadc_timeout |-> $past(
       !i_iadc_valid && (i_timeout != '0)
   ));
   a_timeout_raised :

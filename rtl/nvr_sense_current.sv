@@ -334,6 +334,17 @@ module nvr_sense_current
   end
 
 `ifndef SYNTHESIS
+  // Edges since the last reset
+  logic [2:0] since_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != '1) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
   // The multiplier slot belongs to the round owner
   a_slot_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -343,7 +354,7 @@ module nvr_sense_current
     // The side of a period is taken after its average has been written
     a_settle_served :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        settled[phase] && !o_capture_valid[phase] && !$past(
+        (since_reset_r >= 3'd1) && settled[phase] && !o_capture_valid[phase] && !$past(
         o_capture_valid[phase]
     ) |-> !request_r[phase]);
 
@@ -352,7 +363,8 @@ module nvr_sense_current
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_capture_valid[phase] |-> !request_r[phase] || issue[phase]);
     a_average_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_avg_valid[phase] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (since_reset_r >= 3'd3) && o_phase_avg_valid[phase] |-> $past(
         issue[phase] && request_r[phase], 3
     ));
   end

@@ -286,11 +286,25 @@ module nvr_sense_volt
   assign o_vadc_timeout = timeout_r;
 
 `ifndef SYNTHESIS
+  // Edges since the last reset
+  logic [2:0] since_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != '1) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
   // Trimmed sample exactly four cycles after its strobe
   a_vsample_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##4 o_vsample_valid);
   a_vsample_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vsample_valid |-> $past(accept, 4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (since_reset_r >= 3'd4) && o_vsample_valid |-> $past(
+      accept, 4
+  ));
 
   // One request per sample event, at most S per period
   a_request_single :
@@ -299,11 +313,17 @@ module nvr_sense_volt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rail_on |-> event_index_r <= i_assigned_count);
   a_request_rail_on :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_start |-> $past(rail_on));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (since_reset_r >= 3'd1) && o_vadc_start |-> $past(
+      rail_on
+  ));
 
   // Timeouts only in soft start, run and the crowbar, and every soft start begins clean
   a_timeout_checking :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vadc_timeout |-> $past(checking));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (since_reset_r >= 3'd1) && o_vadc_timeout |-> $past(
+      checking
+  ));
   a_timeout_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !checking |=> (pending_r == '0) && (extra_r == '0));

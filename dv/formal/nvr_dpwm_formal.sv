@@ -111,17 +111,20 @@ module nvr_dpwm_formal
     assume (i_rail_cfg[0].dead_time <= DEAD_W'(TIMING_MAX));
   end
 
-  // Settings of the deciding cycle
+  // Settings of the deciding cycle. A reset cycle decides nothing, so the checks that look one
+  // cycle back skip the cycle after a reset, and a crowbar in the reset cycle is not seen.
   logic [TIMING_W-1:0] min_on_r;
   logic [TIMING_W-1:0] min_off_r;
   logic [  DEAD_W-1:0] dead_r;
   logic                crowbar_r;
+  logic                reset_done_r;
 
   always_ff @(posedge i_clk) begin
-    min_on_r  <= i_rail_cfg[0].min_on;
-    min_off_r <= i_rail_cfg[0].min_off;
-    dead_r    <= i_rail_cfg[0].dead_time;
-    crowbar_r <= i_prot_state[0] == PROT_CROWBAR;
+    min_on_r     <= i_rail_cfg[0].min_on;
+    min_off_r    <= i_rail_cfg[0].min_off;
+    dead_r       <= i_rail_cfg[0].dead_time;
+    crowbar_r    <= i_rst_n && (i_prot_state[0] == PROT_CROWBAR);
+    reset_done_r <= i_rst_n;
   end
 
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_phase
@@ -177,11 +180,12 @@ module nvr_dpwm_formal
     // Dead time from low to high and from high to low
     if (CHECK == "all" || CHECK == "dead_rise") begin : g_dead_rise
       a_dead_rise :
-      assert property (@(posedge i_clk) !checking_r || !rise || (low_gap_r >= LENGTH_W'(dead_r)));
+      assert property (@(posedge i_clk) !checking_r || !reset_done_r || !rise ||
+                       (low_gap_r >= LENGTH_W'(dead_r)));
     end
     if (CHECK == "all" || CHECK == "dead_fall") begin : g_dead_fall
       a_dead_fall :
-      assert property (@(posedge i_clk) !checking_r || !low_on ||
+      assert property (@(posedge i_clk) !checking_r || !reset_done_r || !low_on ||
                        (high_gap_r >= LENGTH_W'(dead_r)));
     end
 
@@ -193,7 +197,7 @@ module nvr_dpwm_formal
     end
     if (CHECK == "all" || CHECK == "min_off") begin : g_min_off
       a_min_off :
-      assert property (@(posedge i_clk) !checking_r || !rise ||
+      assert property (@(posedge i_clk) !checking_r || !reset_done_r || !rise ||
                        (high_gap_r >= LENGTH_W'(min_off_r)));
     end
 
@@ -201,10 +205,11 @@ module nvr_dpwm_formal
     // after its state reads isolated
     if (CHECK == "all" || CHECK == "isolated_off") begin : g_isolated_off
       a_isolated_off :
-      assert property (@(posedge i_clk) !checking_r || !isolated_r ||
+      assert property (@(posedge i_clk) !checking_r || !reset_done_r || !isolated_r ||
                        (!pwm_high[phase] && !pwm_low[phase]));
       a_isolated_enable :
-      assert property (@(posedge i_clk) !checking_r || !isolated_state_r || !stage_en[phase]);
+      assert property (@(posedge i_clk) !checking_r || !reset_done_r || !isolated_state_r ||
+                       !stage_en[phase]);
     end
 
     // No low side after the enable rises until the first pulse, the crowbar excepted

@@ -69,21 +69,24 @@ module nvr_phase_formal
     end
   endfunction
 
-  // Reset first, then a map that holds
+  // Reset first, then a map that holds until the next reset
   logic                  first_r = 1'b1;
   logic                  started_r = 1'b0;
+  logic                  reset_done_r;
   logic [NUM_PHASES-1:0] assign_r;
   logic [NUM_PHASES-1:0] rail_r;
 
   always_ff @(posedge i_clk) begin
-    first_r   <= 1'b0;
-    started_r <= started_r || !i_rst_n;
-    assign_r  <= i_phase_assign;
-    rail_r    <= i_phase_rail;
+    first_r      <= 1'b0;
+    started_r    <= started_r || !i_rst_n;
+    reset_done_r <= i_rst_n;
+    assign_r     <= i_phase_assign;
+    rail_r       <= i_phase_rail;
   end
 
   assume property (@(posedge i_clk) !first_r || !i_rst_n);
-  assume property (@(posedge i_clk) first_r || ((i_phase_assign == assign_r) && (i_phase_rail == rail_r)));
+  assume property (@(posedge i_clk) first_r || !reset_done_r ||
+                   ((i_phase_assign == assign_r) && (i_phase_rail == rail_r)));
 
   // Inputs of the update cycle
   logic [ NUM_RAILS-1:0]              rail_on_q;

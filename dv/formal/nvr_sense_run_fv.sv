@@ -92,12 +92,14 @@ module nvr_sense_run_fv
   // verilator lint_off PROCASSINIT
   logic past_valid = 1'b0;
   // verilator lint_on PROCASSINIT
+  logic reset_done;
   logic deciding_low_r;
   logic deciding_high_r;
   logic sound_r;
 
   always_ff @(posedge i_clk) begin
     past_valid <= 1'b1;
+    reset_done <= i_rst_n;
     period_r   <= i_period;
     if (!i_rst_n) begin
       ok_r     <= '0;
@@ -160,14 +162,14 @@ module nvr_sense_run_fv
   always_ff @(posedge i_clk) begin
     deciding_low_r  <= deciding_low && i_rst_n;
     deciding_high_r <= deciding_high && i_rst_n;
-    sound_r         <= sound_now;
+    sound_r         <= sound_now && i_rst_n;
   end
 
   // Settings and samples
   always_comb begin
     if (!past_valid) assume (!i_rst_n);
     assume ((i_period != '0) && (i_period <= PERIOD_W'(RUN_PERIOD_MAX)));
-    if (past_valid) assume (i_period == period_r);
+    if (past_valid && reset_done) assume (i_period == period_r);
     assume (!(i_lone_low && i_lone_high));
     assume (!i_lone_low || (i_iadc_data == '0));
     assume (!i_lone_high || (i_iadc_data == ICODE_W'(ICODE_MAX)));

@@ -55,12 +55,14 @@ module nvr_sense_volt_fv
   // verilator lint_off PROCASSINIT
   logic                      past_valid = 1'b0;
   // verilator lint_on PROCASSINIT
+  logic                      reset_done;
   logic                      seen_r;
   logic [       SINCE_W-1:0] since_r;
   logic [VADC_TIMEOUT_W-1:0] timeout_r;
 
   always_ff @(posedge i_clk) begin
     past_valid <= 1'b1;
+    reset_done <= i_rst_n;
     timeout_r  <= i_timeout;
     if (!i_rst_n) begin
       seen_r  <= 1'b0;
@@ -73,14 +75,14 @@ module nvr_sense_volt_fv
     end
   end
 
-  // A silent ADC, a fixed timeout, and a rail in soft start or run or in the crowbar of a fault
+  // A silent ADC, a timeout fixed between resets, and a rail in soft start or run or in the crowbar of a fault
   assign in_crowbar = (i_rail_state == RAIL_FAULT) && i_crowbar;
 
   always_comb begin
     if (!past_valid) assume (!i_rst_n);
     assume (!i_vadc_valid);
     assume ((i_timeout != '0) && (i_timeout <= VADC_TIMEOUT_W'(TIMEOUT_MAX)));
-    if (past_valid) assume (i_timeout == timeout_r);
+    if (past_valid && reset_done) assume (i_timeout == timeout_r);
     assume ((i_rail_state == RAIL_SOFT_START) || (i_rail_state == RAIL_RUN) || in_crowbar);
   end
 

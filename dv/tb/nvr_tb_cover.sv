@@ -48,6 +48,7 @@ module nvr_tb_cover
   prot_state_e  [ NUM_RAILS-1:0] prot_state_r;
   phase_state_e [NUM_PHASES-1:0] phase_state_r;
   logic         [NUM_PHASES-1:0] isolated_r;
+  logic                          reset_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -55,11 +56,13 @@ module nvr_tb_cover
       prot_state_r  <= {NUM_RAILS{PROT_NORMAL}};
       phase_state_r <= {NUM_PHASES{PHASE_OFF}};
       isolated_r    <= '0;
+      reset_done_r  <= 1'b0;
     end else begin
       rail_state_r  <= rail_state;
       prot_state_r  <= prot_state;
       phase_state_r <= phase_state;
       isolated_r    <= isolated;
+      reset_done_r  <= 1'b1;
     end
   end
 
@@ -149,7 +152,7 @@ module nvr_tb_cover
           mid_period = 1'b1;
         end
       end
-      period_change_mid[r] = mid_period && (rail_state[r] == RAIL_RUN) &&
+      period_change_mid[r] = reset_done_r && mid_period && (rail_state[r] == RAIL_RUN) &&
                              (nvr_tb.dut.rail_cfg[r].period != period_r[r]);
     end
   end
@@ -202,7 +205,7 @@ module nvr_tb_cover
 
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      overrun[r] = i_rst_n && (nvr_tb.dut.overrun_count[r] != '0) &&
+      overrun[r] = reset_done_r && (nvr_tb.dut.overrun_count[r] != '0) &&
                    (nvr_tb.dut.overrun_count[r] != overrun_r[r]);
     end
   end

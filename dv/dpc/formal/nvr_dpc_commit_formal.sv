@@ -158,7 +158,7 @@ module nvr_dpc_commit_formal
     end
   end
 
-  // APB4 requester rules
+  // APB4 requester rules, free in the first cycle after a reset
   logic                  psel_q;
   logic                  penable_q;
   logic                  pready_q;
@@ -166,16 +166,18 @@ module nvr_dpc_commit_formal
   logic [APB_ADDR_W-1:0] paddr_q;
   logic [APB_DATA_W-1:0] pwdata_q;
   logic [           3:0] pstrb_q;
+  logic                  reset_done_q;
   logic                  transfer_open;
 
   always_ff @(posedge i_clk) begin
-    psel_q    <= i_psel;
-    penable_q <= i_penable;
-    pready_q  <= pready;
-    pwrite_q  <= i_pwrite;
-    paddr_q   <= i_paddr;
-    pwdata_q  <= i_pwdata;
-    pstrb_q   <= i_pstrb;
+    psel_q       <= i_psel;
+    penable_q    <= i_penable;
+    pready_q     <= pready;
+    pwrite_q     <= i_pwrite;
+    paddr_q      <= i_paddr;
+    pwdata_q     <= i_pwdata;
+    pstrb_q      <= i_pstrb;
+    reset_done_q <= i_rst_n;
   end
 
   assign transfer_open = psel_q && !(penable_q && pready_q);
@@ -184,7 +186,7 @@ module nvr_dpc_commit_formal
     if (first_r) begin
       assume (!i_rst_n);
     end
-    if (!first_r) begin
+    if (!first_r && reset_done_q) begin
       assume (!transfer_open || (i_psel && i_penable && i_pwrite == pwrite_q &&
                                  i_paddr == paddr_q && i_pwdata == pwdata_q &&
                                  i_pstrb == pstrb_q));
