@@ -27,9 +27,9 @@ set_output_delay -min [expr $clk_period * 0.05] -clock core_clock [all_outputs]
 # A few unit outputs are combinational from a unit input, so their paths cross three units and
 # the three shares must add up to one cycle. nvr_ctrl passes the sample to o_target,
 # o_soft_rising and o_slew_done in the hand-over cycle, and nvr_dpwm masks o_boundary with the
-# rail state. The inputs behind them leave flops and arrive by 15%. nvr_ctrl then gets 20% for
-# o_target, because the error subtract of nvr_comp needs most of the cycle, and 35% for the
-# other two. nvr_dpwm gets 20% for o_boundary.
+# rail state. The inputs behind them leave flops and arrive by 25%, which a flop output meets
+# after the clock tree (about 300 ps in the unit layouts). nvr_ctrl then gets 20% for o_target
+# and 30% for the other two, and nvr_dpwm 20% for o_boundary.
 proc set_arrival {patterns fraction} {
   global clk_period
   foreach pattern $patterns {
@@ -44,9 +44,9 @@ proc set_arrival {patterns fraction} {
   }
 }
 
-set_arrival {?_vsample* ?_prot_state* ?_rail_state*} 0.15
-set_arrival {?_target* ?_boundary*} 0.35
-set_arrival {?_soft_rising* ?_slew_done*} 0.50
+set_arrival {?_vsample* ?_prot_state* ?_rail_state*} 0.25
+set_arrival {?_target* ?_boundary*} 0.45
+set_arrival {?_soft_rising* ?_slew_done*} 0.55
 
 if {[llength $async_ports] > 0} {
   set_input_delay 0 -clock core_clock $async_ports
