@@ -35,6 +35,7 @@ endfunction
 `include "nvr_dpc_tests_droop.svh"
 `include "nvr_dpc_tests_power.svh"
 `include "nvr_dpc_tests_random.svh"
+`include "nvr_dpc_tests_reset.svh"
 
 `NVR_DPC_TEST(register_reset_values)
 `NVR_DPC_TEST(register_access_types)
@@ -42,6 +43,11 @@ endfunction
 `NVR_DPC_TEST(reset_alone)
 `NVR_DPC_TEST(reset_mid_traffic)
 `NVR_DPC_TEST(access_after_reset)
+`NVR_DPC_TEST(short_reset_enabled)
+`NVR_DPC_TEST(short_reset_mid_window)
+`NVR_DPC_TEST(short_reset_emergency_hold)
+`NVR_DPC_TEST(short_reset_commit_pending)
+`NVR_DPC_TEST(short_reset_window_end)
 `NVR_DPC_TEST(droop_response)
 `NVR_DPC_TEST(emergency_full_ratio)
 `NVR_DPC_TEST(emergency_during_ramp)
