@@ -145,10 +145,13 @@ slow corner. The bypass mux still adds one gate level ahead of the compensator's
 
 Whether a step reaches the goal is decided from the carry of the 16-bit fraction add and a 12-bit
 integer compare, both beside the adders, to keep a 28-bit compare out of series with the 28-bit
-adder. ``o_slew_done`` is registered, so its next value must be known when a commit changes the
+adder. ``slew_done_r`` is registered, so its next value must be known when a commit changes the
 goal in the same edge. That case checks whether the step lands exactly on the new goal (fraction
-sum zero and integer equal). An assertion and the formal harness check that ``o_slew_done``
-always equals the comparison of the register with the committed target.
+sum zero and integer equal). An assertion and the formal harness check that ``slew_done_r``
+always equals the comparison of the register with the committed target. In the hand-over cycle
+of the first soft-start sample the target is the bypassed sample, so ``SLEW_DONE``, its rise
+detector and ``o_slew_done`` compare that sample with the committed target instead. Only the
+sequencer keeps the register, because that cycle always lies in the wait.
 
 Soft-start hold-off and its release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -357,7 +360,11 @@ Error and droop
 The error, the duty limits, the boost settings and the gain ``G(Nd)`` are latched in the hand-over
 cycle and travel with the sample through the hold. The raw error also leaves on ``o_error`` in the
 cycle after the hand-over, for the fast add in ``nvr_phase``. The droop has its own two-stage
-multiplier, started by ``rail_current_valid``.
+multiplier, started by ``rail_current_valid``. It is held at 0 while the rail does not accept
+samples, and a small counter drops every rail current that arrives in the first five cycles of
+acceptance. Such a current belongs to a boundary at or before the first cycle of the soft start
+(the sum takes four cycles), and on a restart through hiccup the master counter keeps running,
+so those boundaries exist.
 
 Error normalization
 ~~~~~~~~~~~~~~~~~~~
@@ -384,9 +391,10 @@ partial with bank 1. While the rail does not accept samples the pending bank fol
 bank, and it is latched in the first cycle of soft start.
 
 ``o_bank_in_use[b]`` is registered. It covers the active bank, the pending bank and the current
-bank of an output not yet traced, and ``o_swap_done`` is high when the inactive bank is not in
-use. Because the register makes the active-bank term one cycle late after a commit, nvr_ctrl
-refuses writes to the active bank on its own.
+bank of an output not yet traced, and ``o_swap_done`` is the registered flag that the inactive
+bank is not in use. Because the register makes the active-bank term one cycle late after a
+commit, nvr_ctrl refuses writes to the active bank on its own and holds ``SWAP_DONE`` low in the
+cycle after its active bank changes.
 
 Period change and on-time
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -751,7 +759,9 @@ so equals ``TIME``.
 Unit boundaries
 ---------------
 
-Every signal between units is registered at its source unless noted. Per-rail and per-phase
+Every signal between units is registered at its source unless noted. The unnoted ones arrive by
+30% of the cycle, and the constraints give each noted one an arrival so that the units on its
+path share exactly one cycle. Per-rail and per-phase
 vectors are indexed by rail or phase.
 
 ==========================  ===========  ===================================================================
@@ -762,12 +772,17 @@ commit                      ctrl         one cycle, the first cycle in which new
 rail_direct, phase_cfg,     ctrl         unshadowed settings, from the cycle after the write
 global_cfg
 phase_assign, phase_rail    ctrl         map, changes only while the affected rails are off
-slew_done                   ctrl         slewed target equals committed target
+target                      ctrl         integer part of the slewed target, and in the hand-over cycle of
+                                         the first soft-start sample that sample, passed through from
+                                         ``vsample`` without a register
+slew_done                   ctrl         slewed target equals committed target, combinational from
+                                         ``vsample`` in that hand-over cycle
 soft_rising                 ctrl         level, taken by each phase in the cycle before its period's first
-                                         count
+                                         count, combinational from ``vsample`` and ``prot_state``
 log_pop                     ctrl         one cycle, a FAULT_LOG read completes on a non-empty log
 boundary                    dpwm         one cycle, master count 0 after a wrap, not the first count 0
-                                         after the rail leaves off
+                                         after the rail leaves off, masked without a register by the
+                                         rail state so that no off cycle is a boundary
 period_settled              dpwm         every phase of the rail runs a period of the present P, one cycle
                                          behind the phase starts
 phase_start                 dpwm         one cycle, the first count of every period (phase event)
@@ -783,12 +798,15 @@ phase_avg, phase_clipped    sense        with ``phase_avg_valid``, the average a
 capture_valid               sense        one cycle per period, raw valley, peak and high time
 iadc_timeout                sense        level, a phase's current ADC has been silent too long
 lone_dead                   sense        one cycle, a run of lone clipped samples reached ``P``
-rail_current_valid          sense        one cycle, 4 cycles after each boundary
+rail_current_valid          sense        one cycle, 4 cycles after each boundary, dropped when the rail
+                                         turned off in between
 rail_current                sense        sum of active and shedding phases' averages at the boundary
 ontime                      comp         rail on-time, changes with each duty and 2 cycles after a period
                                          commit
 error_valid, error          comp         raw error of each accepted sample, the cycle after the hand-over
 bank_in_use                 comp         a duty in flight or the next partial uses that bank
+swap_done                   comp         the inactive bank of the cycle before is not in use, masked in
+                                         nvr_ctrl in the cycle after the active bank changes
 drive_count                 phase        Nd, active and shedding phases of the cycle before
 sample_step                 phase        step(S) for the present P
 no_phase                    phase        level, running rail without a waking or active phase
