@@ -32,7 +32,7 @@ TRACE_OWN_SLOT = 15
 TRACE_OTHER_SLOT = 14
 DROOP_SETTLE = 4
 
-# Normalization gain by active count, round(4096 * 12 / N)
+# Normalization gain by driving count, round(4096 * 12 / N)
 GAIN_TABLE = (49152, 24576, 16384, 12288, 9830, 8192, 7022, 6144, 5461, 4915, 4468, 4096)
 GAIN_ONE = 4096
 
@@ -192,7 +192,7 @@ def droop_codes(r_ll, rail_current):
 
 
 def normalize(error, count):
-    """Error scaled by the active count, e' = sat16((e * G(N) + 2048) >>> 12)."""
+    """Error scaled by the driving count, e' = sat16((e * G(N) + 2048) >>> 12)."""
     gain = GAIN_TABLE[min(max(count, 1), MAX_PHASES) - 1]
     return sat((error * gain + 2048) >> 12, 16)
 
@@ -520,6 +520,8 @@ class RailModel:
         self.duties = []
         self.trimmed = {}
         self.traced_current = {}
+        self.soft_start_from = None
+        self.off_from = None
 
         # Timebase
         self.period_start = None
@@ -882,9 +884,9 @@ class TraceModel:
         pending = int(rail.commit_pending(cycle - 1))
         self.check.ok((data >> 8) & 1 == pending, f"{label}: COMMIT_PENDING, expected {pending}")
 
-        # SLEW_DONE, not judged next to a commit or in the hand-over cycle of a first sample
+        # SLEW_DONE, not judged next to a commit
         target = self.target_at(rail, cycle - 1, fraction=True)
-        if target is not None and rail.last_commit < cycle - 1 and rail.slew_loaded != cycle - 1:
+        if target is not None and rail.last_commit < cycle - 1:
             done = int(target == rail.active["VTARGET"] << 16)
             self.check.ok((data >> 9) & 1 == done, f"{label}: SLEW_DONE, expected {done}")
         if rail.state in (RAIL_SOFT_START, RAIL_RUN) and cycle - rail.state_cycle > 2:
@@ -1119,7 +1121,9 @@ class TraceModel:
             return
         self.set_prot(rail, PROT_HICCUP, cycle + RESPONSE_EARLIEST, cycle + RESPONSE_LATEST)
         rail.token += 1
-        end = cycle + self.hiccup_time(index)
+
+        # HICCUP_TIME 0 waits one cycle
+        end = cycle + max(self.hiccup_time(index), 1)
         self.later(end, self.hiccup_end, index, end, rail.token, order=8)
 
     def hiccup_time(self, index):
@@ -1252,6 +1256,7 @@ class TraceModel:
             rail.pending = kept
             rail.held = None
         if state == RAIL_SOFT_START and previous in (RAIL_OFF, RAIL_FAULT):
+            rail.soft_start_from = cycle
             rail.comps = [CompensatorRail()]
             rail.droop.clear(0)
             rail.next_banks = [rail.bank_at(cycle)]
@@ -1275,6 +1280,7 @@ class TraceModel:
         if state == RAIL_FAULT:
             rail.comps = [CompensatorRail()]
         if state == RAIL_OFF:
+            rail.off_from = cycle
             rail.crowbar = False
             self.set_prot(rail, PROT_NORMAL, cycle)
             self.set_restarts(rail, 0, cycle)
@@ -1667,13 +1673,21 @@ class TraceModel:
         traced = rail.traced_current.pop(cycle, None)
         if rail.state == RAIL_OFF or cycle > self.trace_end:
             return
+
+        # The current of a boundary before the rail went off is neither judged nor used
+        if rail.off_from is not None and rail.off_from > boundary:
+            return
         if traced is None:
             self.check.ok(False, f"I @{cycle} rail {index}: no rail current traced for the boundary at {boundary}")
         else:
             self.check.ok(low <= traced <= high, f"I @{cycle} rail {index}: rail current {traced}, expected "
                           f"{low}..{high} from the boundary at {boundary}")
+
+        # A soft start keeps D at 0 until the current of a boundary after its first cycle
         r_ll = rail.active["DROOP"]
-        rail.droop.set(cycle + DROOP_SETTLE, cycle + DROOP_SETTLE, droop_codes(r_ll, low), droop_codes(r_ll, high))
+        if rail.soft_start_from is None or boundary > rail.soft_start_from:
+            rail.droop.set(cycle + DROOP_SETTLE, cycle + DROOP_SETTLE, droop_codes(r_ll, low),
+                           droop_codes(r_ll, high))
 
         # Telemetry average, bounded from both ends because it is monotonic in its inputs
         shift = rail.direct["TELEM_CFG"] & 0xF
@@ -2187,6 +2201,11 @@ class TraceModel:
         rail = self.rails[index]
         state = rail.members.get(phase)
         if state is None:
+            return
+
+        # After a hiccup of one cycle the enable still follows the fault of the cycle before, and
+        # the soft start raises it again
+        if self.status_at(rail, cycle - 1)[0] not in (RAIL_SOFT_START, RAIL_RUN):
             return
         self.phases[phase].active_from = None
         if state == "shedding" or rail.state not in (RAIL_SOFT_START, RAIL_RUN) or rail.crowbar:

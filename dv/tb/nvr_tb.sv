@@ -465,6 +465,8 @@ module nvr_tb
   `include "nvr_tests_more.svh"
   `include "nvr_tests_review.svh"
   `include "nvr_tests_regulation.svh"
+  `include "nvr_tests_reset.svh"
+  `include "nvr_tests_restart.svh"
   `include "nvr_tests.svh"
   `include "nvr_tests_preset.svh"
 `ifndef NVR_GLS
