@@ -378,6 +378,47 @@ We multiply after the start rather than at the hand-over, so one multiplier per 
 and held samples alike and a replaced sample costs nothing. The register holds ``e'`` for the
 ``b0`` and ``b1`` issues and shifts it into the error history when ``a1 y[n]`` issues.
 
+History headroom
+~~~~~~~~~~~~~~~~
+
+After a change of gain the history may go below ``DMIN`` by the headroom ``H``. Each rail keeps
+the following registers for it, all written at an update start and cleared in every cycle the rail
+does not accept samples.
+
+===============  ====  ==============================================================
+Register         Bits  Contents
+===============  ====  ==============================================================
+``last_gain_r``  16    gain of the last update that started
+``window_r``     4     outputs of the window still to come after the present one
+``headroom_r``   15    ``H`` of the present output, 0 to 16384 duty LSB
+``floor_r``      32    ``(DMIN - H) << 14`` of the present output, signed
+``history_r``    32    ``y[n]``, the output as it enters the history
+===============  ====  ==============================================================
+
+A start opens a window when its sample's gain differs from ``last_gain_r``, except for the first
+start after the rail begins to accept samples, which ``first_r`` marks as it does for the preset.
+A replaced sample never starts, so it opens nothing. The floor is formed in the start cycle and
+registered with the sample, so the clamp stage compares the output with ``floor_r`` in parallel
+with the compare against ``DMAX`` and is no deeper than before. Two differences are formed side by
+side in 18 bits, with ``DMIN`` zero-extended: ``DMIN - 16384`` for a new window, and ``DMIN``
+minus the headroom kept without one (16384 inside a window, otherwise ``max(H - 1024, 0)``, both
+from registers). The gain compare then only selects one, so the start path grows by a 2:1 mux. The
+18-bit difference shifted by 14 fills the 32 bits exactly, down to ``-2^28``.
+
+The clamp stage clamps the output twice, side by side. ``y_r`` is clamped at ``DMIN`` and
+``DMAX`` as it always was and feeds only the boost add and the duty clamp. ``history_r`` is
+clamped at ``floor_r`` and ``DMAX`` and feeds the ``a1`` operand and the history shift. Because the
+floor is never above ``DMIN``, ``max(y[n], DMIN << 14)`` is the clamp at ``DMIN`` of the same
+output, so the duty is the one it would be without a headroom. Taking it from the parallel clamp
+keeps a second ``max`` out of the duty path and every latency unchanged. With crossed limits both
+clamps give ``DMAX << 14``.
+
+For example, a fast add from one to five driving phases changes the gain from 49152 to 9830. The
+next start opens a window with ``window_r = 15`` and ``H = 16384``, and the 15 outputs after it
+keep that headroom. ``H`` is then 15360, 14336 and so on, and 0 from the 32nd output of the
+window on. With ``DMIN = 0`` the floor of the first 16 outputs is ``-2^28``, while every traced
+duty stays at or above 0.
+
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
 

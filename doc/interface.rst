@@ -265,11 +265,13 @@ The reference model must reproduce the following bit for bit. ``sat32`` saturate
    ``a1 y[n-1]`` in that order. The first output of a soft start is the exception, with
    ``p[0] = Y0`` (see `Soft-start preset`_).
 5. Output: ``u[n] = sat32(p[n] + round20(b0 * (e'[n] << 16)))``.
-6. History: ``y[n] = min(max(u[n], DMIN << 14), DMAX << 14)`` with ``DMIN`` and ``DMAX`` from
-   ``DUTY_LIMIT``. Only ``y[n]`` enters the history.
+6. History: ``y[n] = min(max(u[n], (DMIN - H[n]) << 14), DMAX << 14)``, and ``y[n] = DMAX << 14``
+   when ``DMIN`` is above ``DMAX``, with ``DMIN`` and ``DMAX`` from ``DUTY_LIMIT``. The headroom
+   ``H[n]`` is 0 except after a change of gain (see below), and only ``y[n]`` enters the history.
 7. Boost: with ``BOOST`` enabled and ``|e[n]| > THR``,
    ``b[n] = sign(e[n]) * ((|e[n]| - THR) << SHIFT)``, otherwise 0. Boost uses the raw error.
-8. Duty: ``d[n] = min(max((y[n] >>> 14) + b[n], DMIN), DMAX)``, the traced value.
+8. Duty: ``d[n] = min(max((max(y[n], DMIN << 14) >>> 14) + b[n], DMIN), DMAX)``, the traced
+   value. It is the duty of the same ``u[n]`` with a headroom of 0.
 9. On-time: ``t[n] = (d[n] * P) >> 12``, 15 bits.
 
 The gain ``G(N) = round(4096 * 12 / N)`` is unsigned with 12 fraction bits.
@@ -282,9 +284,29 @@ G     49152  24576  16384  12288  9830  8192  7022  6144  5461  4915  4468  4096
 The loop gain from duty to output grows with the number of phases that drive, so we scale the
 error down by the same factor. At ``Nd = 12`` the gain is 1.0 and ``e' = e``, and the coefficients
 of both builds are designed as for a twelve-phase plant. Only the new error terms are scaled and
-the history keeps ``e'`` and ``y``, so a change of ``Nd`` moves the duty only through the new
-error terms, and in steady state (``e`` near 0) it does not move the duty. For example, at
-``Nd = 1`` an error of 2730 codes gives ``e' = 32760`` and an error of 2731 saturates at 32767.
+the history keeps ``e'`` and ``y``, each error at the gain it was taken with, so a change of ``Nd``
+moves the duty only through the new error terms. At a steady error the filter sees the change as a
+step of ``e'`` and answers it as any error step, so the proportional part of the duty follows the
+new gain. For example, at ``Nd = 1`` an error of 2730 codes gives ``e' = 32760`` and an error of
+2731 saturates at 32767.
+
+The answer to such a step first pulls the output down and then, by about as much, back up, and a
+clamp of the history at ``DMIN`` would keep only the second half. The history therefore gets a
+headroom below ``DMIN`` after every change of gain. Output ``n`` opens a window when ``G(Nd)`` of
+its sample differs from that of the output before it (the last update that started, a sample
+replaced in the hold being no output), except for the first output after the rail begins to
+accept samples. Nd = 0 and Nd = 1 have the same gain. The window covers that output and the 15
+after it, and a change inside it opens a new one. In a window ``H[n] = 16384``, and after it the
+headroom falls by 1024 per output, ``H[n] = max(H[n-1] - 1024, 0)``, so the history may sit at
+most a quarter of full duty below ``DMIN`` for 16 outputs and is back at ``DMIN`` within 16 more.
+The traced duty never leaves ``DMIN`` to ``DMAX``, and outputs with ``H[n] = 0`` clamp as without
+a headroom, although a history that sat below ``DMIN`` makes the outputs after it differ from a
+run without one. The headroom and the window are cleared whenever the rail does not accept
+samples. For example, one phase carries 40 A at an error of about 30 codes and a fast add brings
+in four phases. The next output's ``u`` falls about 9000 LSB below its duty, which with ``DMIN = 0``
+reaches 0, the history goes below 0 for a few outputs while the traced duty reads 0, and the
+outputs after it come back up and settle, where a clamp at 0 would have left the filter about
+9000 LSB high.
 
 The limits ``DMIN`` and ``DMAX``, the boost settings and ``Nd`` are latched with the sample
 together with ``T`` and ``D``. An update still in flight when the rail leaves soft start or run, or protection

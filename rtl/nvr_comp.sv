@@ -158,15 +158,29 @@ module nvr_comp
     a_product_return :
     assert property (p_product_return);
 
-    // A period commit reaches the on-time within the two multiply stages
+    // A period commit reaches the on-time within the two multiply stages. The expected on-time
+    // is carried in registers cleared by reset and flush, so no check compares with a value from
+    // before either.
+    logic [1:0]               commit_seen_r;
+    logic [1:0][ONTIME_W-1:0] commit_ontime_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || rail_flush[rail]) begin
+        commit_seen_r   <= '0;
+        commit_ontime_r <= '0;
+      end else begin
+        commit_seen_r <= {commit_seen_r[0], i_commit[rail]};
+        commit_ontime_r <= {
+          commit_ontime_r[0],
+          ONTIME_W'(((DUTY_W + PERIOD_W)'(g_rail[rail].u_rail.duty_r)
+              * (DUTY_W + PERIOD_W)'(i_rail_cfg[rail].period)) >> (DUTY_W - DITHER_W))
+        };
+      end
+    end
+
     property p_commit_ontime;
       @(posedge i_clk) disable iff (!i_rst_n || rail_flush[rail])
-      i_commit[rail] ##1 !rail_flush[rail] ##1 !rail_flush[rail]
-      |-> o_ontime[rail] == ONTIME_W'(((DUTY_W + PERIOD_W)'($past(
-          g_rail[rail].u_rail.duty_r, 2
-      )) * (DUTY_W + PERIOD_W)'($past(
-          i_rail_cfg[rail].period, 2
-      ))) >> (DUTY_W - DITHER_W));
+      commit_seen_r[1] |-> o_ontime[rail] == commit_ontime_r[1];
     endproperty
     a_commit_ontime :
     assert property (p_commit_ontime);

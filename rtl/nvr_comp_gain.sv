@@ -114,12 +114,24 @@ module nvr_comp_gain
   assign o_error = error_r;
 
 `ifndef SYNTHESIS
-  // Unit gain passes the error through
+  // Unit gain passes the error through. The errors are carried in registers cleared by reset and
+  // clear, so no check compares with a value from before either.
+  logic        [GAIN_STAGES-1:0]            unit_valid_r;
+  logic signed [GAIN_STAGES-1:0][ERR_W-1:0] unit_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      unit_valid_r <= '0;
+      unit_error_r <= '0;
+    end else begin
+      unit_valid_r <= {unit_valid_r[GAIN_STAGES-2:0], i_valid && (i_gain == GAIN_W'(GAIN_ONE))};
+      unit_error_r <= {unit_error_r[GAIN_STAGES-2:0], i_error};
+    end
+  end
+
   property p_unit_gain;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_valid && (i_gain == GAIN_W'(GAIN_ONE)) |-> ##GAIN_STAGES o_valid && (o_error == $past(
-        i_error, GAIN_STAGES
-    ));
+    unit_valid_r[GAIN_STAGES-1] |-> o_valid && (o_error == unit_error_r[GAIN_STAGES-1]);
   endproperty
   a_unit_gain :
   assert property (p_unit_gain);

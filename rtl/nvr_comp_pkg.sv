@@ -19,6 +19,14 @@ package nvr_comp_pkg;
   localparam int GAIN_FRAC = 12;
   localparam int GAIN_ONE = 1 << GAIN_FRAC;
 
+  // History headroom below DMIN after a gain change, in duty LSB
+  localparam int HEADROOM_W = 15;
+  localparam int HEADROOM_MAX = 16384;
+  localparam int HEADROOM_STEP = 1024;
+  localparam int WINDOW_OUTPUTS = 16;
+  localparam int WINDOW_W = $clog2(WINDOW_OUTPUTS);
+  localparam int FLOOR_DIFF_W = DUTY_W + 2;
+
   // Schedule in update steps. Step 0 is the first own slot after the start cycle, one cycle after
   // a start in the other rail's slot and two after one in an own slot. The three normalization
   // stages have e' ready at step 2, the b0 issue, or one cycle earlier.

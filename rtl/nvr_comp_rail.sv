@@ -7,7 +7,8 @@
 // the rest into the next partial. The output goes through the history clamp, boost and duty clamp
 // and reaches the trace together with its on-time. The first sample of a soft start also presets
 // the first partial and the output history to clamp((v * VIN_GAIN) >> 12) << 14, formed in a
-// small multiplier of the rail's own.
+// small multiplier of the rail's own. After a change of gain the history clamp gets a headroom
+// below DMIN, while the duty keeps the clamp at DMIN.
 module nvr_comp_rail
   import nvr_pkg::*;
   import nvr_comp_pkg::*;
@@ -348,6 +349,64 @@ module nvr_comp_rail
     end
   end
 
+  // Headroom after a gain change
+  //
+  // We form the history floor at the update start and register it with the sample, so the clamp
+  // stage compares the output with a flop as it does with the limits. Both candidate floors are
+  // subtracted in parallel with the gain compare, which only selects one.
+  logic                           window_open;
+  logic        [      GAIN_W-1:0] last_gain_r;
+  logic        [    WINDOW_W-1:0] window_r;
+  logic        [    WINDOW_W-1:0] window_nxt;
+  logic        [  HEADROOM_W-1:0] headroom_r;
+  logic        [  HEADROOM_W-1:0] headroom_kept;
+  logic        [  HEADROOM_W-1:0] headroom_nxt;
+  logic signed [FLOOR_DIFF_W-1:0] floor_window;
+  logic signed [FLOOR_DIFF_W-1:0] floor_kept;
+  logic signed [       ACC_W-1:0] floor_nxt;
+  logic signed [       ACC_W-1:0] floor_r;
+
+  assign window_open = start && !first_r && (start_sample.gain != last_gain_r);
+
+  always_comb begin
+    if (window_r != '0) begin
+      headroom_kept = HEADROOM_W'(HEADROOM_MAX);
+    end else if (headroom_r > HEADROOM_W'(HEADROOM_STEP)) begin
+      headroom_kept = headroom_r - HEADROOM_W'(HEADROOM_STEP);
+    end else begin
+      headroom_kept = '0;
+    end
+  end
+
+  always_comb begin
+    if (window_open) begin
+      window_nxt = WINDOW_W'(WINDOW_OUTPUTS - 1);
+    end else if (window_r != '0) begin
+      window_nxt = window_r - WINDOW_W'(1);
+    end else begin
+      window_nxt = '0;
+    end
+  end
+
+  assign headroom_nxt = window_open ? HEADROOM_W'(HEADROOM_MAX) : headroom_kept;
+  assign floor_window = $signed({2'b00, start_sample.duty_min}) - FLOOR_DIFF_W'(HEADROOM_MAX);
+  assign floor_kept = $signed({2'b00, start_sample.duty_min}) - $signed({3'b000, headroom_kept});
+  assign floor_nxt = ACC_W'(window_open ? floor_window : floor_kept) <<< DUTY_SHIFT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      last_gain_r <= '0;
+      window_r    <= '0;
+      headroom_r  <= '0;
+      floor_r     <= '0;
+    end else if (start) begin
+      last_gain_r <= start_sample.gain;
+      window_r    <= window_nxt;
+      headroom_r  <= headroom_nxt;
+      floor_r     <= floor_nxt;
+    end
+  end
+
   // Product selection
   logic        [STEP_W-2:0] issue_index;
   logic                     issue_bank;
@@ -356,7 +415,7 @@ module nvr_comp_rail
   logic signed [ ERR_W-1:0] error2_r;
   logic signed [ ACC_W-1:0] y1_r;
   logic signed [ ACC_W-1:0] y2_r;
-  logic signed [ ACC_W-1:0] y_r;
+  logic signed [ ACC_W-1:0] history_r;
 
   assign issue_index   = step_r[STEP_W-1:1] - (STEP_W - 1)'(FIRST_ISSUE_STEP / 2);
   assign o_issue_valid = active_r && (step_r >= STEP_W'(FIRST_ISSUE_STEP)) && !step_r[0];
@@ -381,7 +440,7 @@ module nvr_comp_rail
     case (o_issue_op)
       OP_A2:   o_issue_operand = y1_preset_r ? y0_r : y1_r;
       OP_A3:   o_issue_operand = y2_preset_r ? y0_r : y2_r;
-      OP_A1:   o_issue_operand = y_r;
+      OP_A1:   o_issue_operand = history_r;
       default: o_issue_operand = {issue_error, {ERR_SHIFT{1'b0}}};
     endcase
     o_issue_coef = i_coef[issue_bank][coef_index(o_issue_op)];
@@ -399,7 +458,7 @@ module nvr_comp_rail
     end else if (shift_history) begin
       error1_r <= scaled_error;
       error2_r <= error1_r;
-      y1_r     <= y_r;
+      y1_r     <= history_r;
       y2_r     <= y1_r;
     end
   end
@@ -496,10 +555,15 @@ module nvr_comp_rail
   //
   // Both clamps are min(max(x, lo), hi). We compare x with both limits and the limits with each
   // other in parallel rather than clamping twice in series, which would not fit one cycle.
+  //
+  // The history takes the headroom floor, but the duty is clamped at DMIN as before. We clamp the
+  // output twice side by side, so the duty needs no second max in series and keeps its latency.
   logic signed [     ACC_W-1:0] y_min;
   logic signed [     ACC_W-1:0] y_max;
   logic                         limits_crossed;
   logic signed [     ACC_W-1:0] y_nxt;
+  logic signed [     ACC_W-1:0] y_r;
+  logic signed [     ACC_W-1:0] history_nxt;
   logic                         y_valid_r;
   logic signed [DUTY_SUM_W-1:0] duty_sum;
   logic        [    DUTY_W-1:0] duty_nxt;
@@ -520,6 +584,18 @@ module nvr_comp_rail
     end
   end
 
+  always_comb begin
+    if (limits_crossed) begin
+      history_nxt = y_max;
+    end else if (output_r < floor_r) begin
+      history_nxt = floor_r;
+    end else if (output_r > y_max) begin
+      history_nxt = y_max;
+    end else begin
+      history_nxt = output_r;
+    end
+  end
+
   assign duty_sum = DUTY_SUM_W'(y_r >>> DUTY_SHIFT) + DUTY_SUM_W'(boost_r);
 
   always_comb begin
@@ -535,6 +611,7 @@ module nvr_comp_rail
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
       y_r          <= '0;
+      history_r    <= '0;
       y_valid_r    <= 1'b0;
       duty_r       <= '0;
       duty_valid_r <= 1'b0;
@@ -542,7 +619,8 @@ module nvr_comp_rail
       y_valid_r    <= output_valid_r;
       duty_valid_r <= y_valid_r;
       if (output_valid_r) begin
-        y_r <= y_nxt;
+        y_r       <= y_nxt;
+        history_r <= history_nxt;
       end
       if (y_valid_r) begin
         duty_r <= duty_nxt;
@@ -802,12 +880,23 @@ module nvr_comp_rail
   a_hold_drains :
   assert property (p_hold_drains);
 
+  // The count before a replacement is kept in a register cleared by reset, so no check compares
+  // with a value from before a reset
+  logic                 overrun_seen_r;
+  logic [OVERRUN_W-1:0] overrun_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overrun_seen_r   <= 1'b0;
+      overrun_expect_r <= '0;
+    end else begin
+      overrun_seen_r   <= sample_in && hold_valid_r && active_r && (overrun_count_r != '1);
+      overrun_expect_r <= overrun_count_r + OVERRUN_W'(1);
+    end
+  end
+
   property p_hold_overrun;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    sample_in && hold_valid_r && active_r && (overrun_count_r != '1)
-    |=> overrun_count_r == $past(
-        overrun_count_r
-    ) + OVERRUN_W'(1);
+    @(posedge i_clk) disable iff (!i_rst_n) overrun_seen_r |-> overrun_count_r == overrun_expect_r;
   endproperty
   a_hold_overrun :
   assert property (p_hold_overrun);
@@ -836,11 +925,22 @@ module nvr_comp_rail
   assert property (p_swap_done_free);
 
   // Products are added one cycle after they return
+  logic                    product_seen_r;
+  logic signed [ACC_W-1:0] product_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      product_seen_r <= 1'b0;
+      product_copy_r <= '0;
+    end else begin
+      product_seen_r <= i_product_valid;
+      product_copy_r <= i_product;
+    end
+  end
+
   property p_product_registered;
     @(posedge i_clk) disable iff (!i_rst_n || !accept)
-    i_product_valid |=> product_valid_r && (product_r == $past(
-        i_product
-    ));
+    product_seen_r |-> product_valid_r && (product_r == product_copy_r);
   endproperty
   a_product_registered :
   assert property (p_product_registered);
@@ -927,6 +1027,126 @@ module nvr_comp_rail
   endproperty
   a_preset_value :
   assert property (p_preset_value);
+
+  // Traced duty against the clamp at DMIN of the same output, boost included
+  logic signed [ ACC_W-1:0]             check_low;
+  logic signed [ ACC_W-1:0]             check_clamped;
+  logic signed [ ACC_W-1:0]             check_clamped_r;
+  int                                   check_sum;
+  int                                   check_raised;
+  logic        [DUTY_W-1:0]             check_trace;
+  logic        [       2:0]             check_trace_valid_r;
+  logic        [       2:0][DUTY_W-1:0] check_trace_r;
+
+  assign check_low = (output_r > y_min) ? output_r : y_min;
+  assign check_clamped = (check_low < y_max) ? check_low : y_max;
+  assign check_sum = int'(check_clamped_r >>> DUTY_SHIFT) + int'(boost_r);
+  assign check_raised = (check_sum > int'(cur_r.duty_min)) ? check_sum : int'(cur_r.duty_min);
+  assign check_trace   = (check_raised < int'(cur_r.duty_max)) ? DUTY_W'(check_raised)
+                                                                : cur_r.duty_max;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      check_clamped_r     <= '0;
+      check_trace_valid_r <= '0;
+      check_trace_r       <= '0;
+    end else begin
+      if (output_valid_r) begin
+        check_clamped_r <= check_clamped;
+      end
+      check_trace_valid_r <= {check_trace_valid_r[1:0], y_valid_r};
+      check_trace_r       <= {check_trace_r[1:0], check_trace};
+    end
+  end
+
+  property p_duty_without_headroom;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_duty_valid |-> check_trace_valid_r[2] && (o_duty == check_trace_r[2]);
+  endproperty
+  a_duty_without_headroom :
+  assert property (p_duty_without_headroom);
+
+  // History within the headroom, and at DMIN or above without one
+  int check_history;
+  int check_history_min;
+
+  assign check_history = int'(history_r);
+  assign check_history_min = (int'(cur_r.duty_min) - HEADROOM_MAX) * (1 << DUTY_SHIFT);
+
+  property p_history_floor;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    y_valid_r && !limits_crossed |-> (check_history >= check_history_min)
+        && ((headroom_r != '0) || (history_r >= y_min));
+  endproperty
+  a_history_floor :
+  assert property (p_history_floor);
+
+  // Window openings and the headroom of every started output
+  logic                  check_started_r;
+  logic [    GAIN_W-1:0] check_last_gain_r;
+  logic                  check_opened_r;
+  logic                  check_update_r;
+  logic [           4:0] check_since_open_r;
+  logic [HEADROOM_W-1:0] check_headroom_r;
+  int                    check_decayed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      check_started_r    <= 1'b0;
+      check_last_gain_r  <= '0;
+      check_opened_r     <= 1'b0;
+      check_update_r     <= 1'b0;
+      check_since_open_r <= '1;
+      check_headroom_r   <= '0;
+    end else begin
+      check_opened_r   <= window_open;
+      check_update_r   <= start;
+      check_headroom_r <= headroom_r;
+      if (start) begin
+        check_started_r   <= 1'b1;
+        check_last_gain_r <= start_sample.gain;
+        if (window_open) begin
+          check_since_open_r <= '0;
+        end else if (check_since_open_r != '1) begin
+          check_since_open_r <= check_since_open_r + 5'd1;
+        end
+      end
+    end
+  end
+
+  property p_window_open;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    window_open == (start && check_started_r && (start_sample.gain != check_last_gain_r));
+  endproperty
+  a_window_open :
+  assert property (p_window_open);
+
+  property p_headroom_rise;
+    @(posedge i_clk) disable iff (!i_rst_n) (headroom_r > check_headroom_r) |-> check_opened_r;
+  endproperty
+  a_headroom_rise :
+  assert property (p_headroom_rise);
+
+  assign check_decayed = (int'(check_headroom_r) > HEADROOM_STEP)
+      ? int'(check_headroom_r) - HEADROOM_STEP : 0;
+
+  property p_headroom_value;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    check_update_r |-> (check_since_open_r < 5'(WINDOW_OUTPUTS))
+        ? (headroom_r == HEADROOM_W'(HEADROOM_MAX)) : (int'(headroom_r) == check_decayed);
+  endproperty
+  a_headroom_value :
+  assert property (p_headroom_value);
+
+  int check_floor;
+
+  assign check_floor = (int'(cur_r.duty_min) - int'(headroom_r)) * (1 << DUTY_SHIFT);
+
+  property p_floor_value;
+    @(posedge i_clk) disable iff (!i_rst_n) check_update_r |-> int'(floor_r) == check_floor;
+  endproperty
+  a_floor_value :
+  assert property (p_floor_value);
 `endif
 
 endmodule
