@@ -18,6 +18,14 @@ were dropped after that review, so those rows answer for the kept version as wel
 Two reviews of the soft-start duty preset (``FEEDFORWARD.VIN_GAIN``) added cases S29 to S39, on
 a first version that kept the low-side hold-off, and S40 to S48, on the second version that was
 built.
+A seventh round, of the change that followed a fast add at a constant load into OV, added cases
+N1 to N15. It was made on six versions in turn, each reviewed by two reviewers before its RTL:
+the error history rescaled three ways (all four terms at one gain, a level at the present gain with
+deviations at their own gains, increments each at its own gain), a history floor below ``DMIN``
+for good, a headroom below ``DMIN`` that opens after a change of gain, and a bounded headroom after
+any excursion below ``DMIN``. The fifth was kept, with the closing ramp and the other fixes its
+review asked for, and the rows answer for it. The closed-loop figures marked as a reviewer's come
+from that reviewer's own averaged plant, the others from the project's testbench.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
 fixes are part of the interface specification.
 
@@ -599,6 +607,122 @@ target, and medium where it corrupts a measurement or a record.
        judged on every trimmed sample, replaced ones included. No cover points or mutant rows
        were added for the preset.
      - ``nvr_ctrl`` and ``nvr_comp`` proofs, ``make test-header``
+   * - N1
+     - One phase carries 40 A at 2 MHz and the samples read 13 to 41 codes low. A fast add to four
+       phases drops ``e'`` to a quarter, the filter answers the step by pulling ``u`` below 0, the
+       history clamp at ``DMIN = 0`` keeps only the rising half, and the output reaches 1.27 V and
+       trips OV in three runs of six.
+     - high
+     - After a change of ``G(Nd)`` the history may sit up to 16384 below ``DMIN`` for 16 outputs,
+       and the headroom falls by 1024 per output after that. The traced duty keeps the old clamp.
+     - ``fast_add_one_phase_2m`` (six seeds), ``fast_add_dmin_headroom``, the unit bench
+   * - N2
+     - All four error terms of an output at one gain from a raw history: a single deviant sample in
+       the window when ``Nd`` changes leaves a permanent step, because its terms no longer cancel
+       (OV in ``fast_add_and_hold`` and ``shed_then_full_load_2m`` on the large build).
+     - high
+     - Not adopted. The normalization is unchanged.
+     - ``fast_add_and_hold``, ``shed_then_full_load_2m``
+   * - N3
+     - A level at the present gain with older deviations at their own gains: a deviation on the
+       first sample with the new gain, or on the next, leaves about 4 times its size times the gain
+       step. With 3 codes of noise an add from 1 to 12 phases swung from 0.57 to 1.48 V (a
+       reviewer's).
+     - high
+     - Not adopted.
+     - none
+   * - N4
+     - Increments each at its own gain, and every rule without a steady-error kick, keep the
+       proportional response built at the gain of one phase. A fast add to twelve phases after a
+       load step then overshoots by 180 to 330 mV (a reviewer's), where the unchanged
+       normalization answers the step of ``e'`` and stays inside 150 mV.
+     - high
+     - Not adopted. The normalization is unchanged. A fast add to twelve phases right after a
+       large step still dips below UV in the project's plant under every rule tried, listed as
+       known failures.
+     - ``fast_add_load_step``, ``shed_then_step_fast_add``
+   * - N5
+     - The rescaling versions needed the gain of the previous sample for the terms of the next
+       partial sum, and the SciPy reference did not round ``e'`` as the model does for ``N`` of 5,
+       7, 9, 10 and 11.
+     - medium
+     - Not adopted with them. The reference keeps its rule.
+     - ``make test-model``
+   * - N6
+     - A history floor below ``DMIN`` for good winds the history a quarter of full duty in every
+       stretch above target, so the next load step finds no duty (a UV after a slew down at light
+       load, and soft starts from above target that did not settle, on a copy).
+     - high
+     - The headroom opens only after a change of gain and is back at 0 within 32 outputs.
+     - ``slew_down_light_load_no_ov``, ``prebias_above_target``, ``prebias_above_ov``
+   * - N7
+     - With the history below ``DMIN`` the boost, added to ``y >>> 14``, is swallowed.
+     - high
+     - The traced duty is formed from ``max(y, DMIN << 14)``, which is the duty of the old clamp.
+     - ``droop_and_boost``, the unit bench
+   * - N8
+     - A floor that follows the history up after the window holds a windup for as long as the
+       output stays above target.
+     - high
+     - The headroom falls by 1024 per output after the window, whatever the history does.
+     - model self-checks, the unit bench
+   * - N9
+     - The first output after a start or a restart could open a window from a gain left over from
+       the run before.
+     - medium
+     - The first output after the rail begins to accept samples opens nothing, and the gain,
+       window and headroom are cleared whenever the rail does not accept samples.
+     - ``hiccup_restart_recovers``, model self-checks
+   * - N10
+     - A ``DUTY_LIMIT`` commit or crossed limits inside a window left the floor undefined or below
+       a raised ``DMIN``.
+     - medium
+     - The headroom is a depth below the ``DMIN`` latched with each sample, and crossed limits hold
+       the history at ``DMAX`` as before.
+     - model self-checks, the unit bench
+   * - N11
+     - ``DMIN - 16384`` formed in 16 bits wraps, and a signed history compared with an unsigned
+       ``DMIN`` compares unsigned.
+     - medium
+     - The floor is formed and compared as signed 32 bits with ``DMIN`` zero-extended.
+     - RTL assertions, the unit bench
+   * - N12
+     - ``a1 y`` saturates the 32-bit product for a history above about 0.79 with these sets, inside
+       the legal ``DMAX``, so a duty held near the reset ``DMAX`` does not hold.
+     - medium
+     - No change, older than this change. Listed as a known issue.
+     - none
+   * - N13
+     - The clamp at ``DMIN`` also cuts a transient that no change of gain starts: a load release
+       (OV after a 60 A release on two phases at 2 MHz on the committed RTL) or one sample read
+       high at light load. A bounded headroom after any excursion below ``DMIN`` re-arms in a
+       stretch above target and failed the pre-bias soft starts on a copy.
+     - high
+     - Not mended in this revision. Listed as a known issue.
+     - none
+   * - N14
+     - A shed while the output is far above target opens a window whose transient can run deeper
+       than 16384 below ``DMIN``, and sheds repeated every 12 to 24 outputs in a release reached
+       1.35 V or more (a reviewer's). A history that sits at the floor when the headroom starts to
+       close also gets a rising slope of 1024 per output, which the filter amplifies (the sixth
+       version, which closed the same way after any excursion, ratcheted to 1.62 V over repeated
+       releases in a reviewer's plant). The reviewers proposed a deeper headroom, no shed within 48
+       outputs of the last change or while the error is large, and a history set flat at ``DMIN``
+       when the headroom closes.
+     - high
+     - Not adopted in this revision, because no test of the project reaches it. Listed as a known
+       issue.
+     - ``iadc_saturation_load_release``, ``shedding_ramp``, ``shed_during_slew``
+   * - N15
+     - The same cut is mirrored at ``DMAX`` when a change of gain steps ``e'`` up under a large
+       positive error, and several statements were open (which sample first carries an added
+       phase, ``Nd = 0`` on the first sample, what the SciPy reference checks).
+     - low
+     - No headroom above ``DMAX``, which keeps the anti-windup that ``duty_clamp_windup`` checks.
+       The interface specification states that ``Nd`` is latched in the hand-over cycle and that
+       0 counts as 1, and the verification document says that the reference is stepped from the
+       model's history, so it checks one step's arithmetic and clamps.
+     - ``duty_clamp_windup``
 
 Droop-response and power-capping controller
 -------------------------------------------

@@ -383,6 +383,12 @@ that the test covers.
      - a setup phase in the last reset cycle, an access phase that waits through reset and a
        transfer in the first cycle after it
      - reset, P15
+   * - short_reset_enabled, _mid_window, _emergency_hold, _commit_pending, _window_end
+     - both
+     - a reset of one cycle of an enabled block 100 cycles after enable, mid-window, in an
+       emergency hold, with a commit pending and around a window end, an access in the first
+       cycle after it, every word read against its reset value and a restart against the model
+     - reset
    * - droop_response
      - both
      - emergencies in every domain: one code, a long one, an entry during the ramp, a re-entry

@@ -302,11 +302,11 @@ most a quarter of full duty below ``DMIN`` for 16 outputs and is back at ``DMIN`
 The traced duty never leaves ``DMIN`` to ``DMAX``, and outputs with ``H[n] = 0`` clamp as without
 a headroom, although a history that sat below ``DMIN`` makes the outputs after it differ from a
 run without one. The headroom and the window are cleared whenever the rail does not accept
-samples. For example, one phase carries 40 A at an error of about 30 codes and a fast add brings
-in four phases. The next output's ``u`` falls about 9000 LSB below its duty, which with ``DMIN = 0``
-reaches 0, the history goes below 0 for a few outputs while the traced duty reads 0, and the
-outputs after it come back up and settle, where a clamp at 0 would have left the filter about
-9000 LSB high.
+samples. For example, one phase carries 40 A at 2 MHz with the samples 13 to 41 codes low, and a
+fast add brings in four phases. The answer to the step takes ``u`` below 0 for a few outputs, so
+with ``DMIN = 0`` the traced duty reads 0 there while the history keeps the negative values, and
+the outputs after it come back to the duty that holds the load. With a clamp of the history at 0
+the same run traced 11476, 5412, 0, 1141 and then rose to 27882 (42.5%) and into OV.
 
 The limits ``DMIN`` and ``DMAX``, the boost settings and ``Nd`` are latched with the sample
 together with ``T`` and ``D``. An update still in flight when the rail leaves soft start or run, or protection

@@ -146,6 +146,17 @@ refused_accesses                        every refused access of the interface sp
 apb_back_to_back                        transfers without an idle cycle between them
 reset_alone, reset_mid_traffic          reset alone, mid-pulse, mid-APB, mid-commit and mid-slew, with an
                                         access in the first cycle after each reset
+short_reset_boundary, _hand_over,       a reset of one cycle at a boundary, at a sample hand-over, in
+_mid_update, _commit_pending,           mid-update, with a commit pending and in mid-pulse, each with an
+_mid_pulse                              access in the first cycle after it, reset values typed from the
+                                        register map and a soft start that regulates again
+reset_release_first_access              an EN write whose setup cycle is the last reset cycle is accepted,
+                                        and so is every other write whose refusal reads reset state
+restart_droop_boundary                  a rail with a droop of 1200 codes restarted with EN cleared in
+                                        ``b - 1`` or ``b`` or by UV in ``b - 1``, ``b`` or ``b + 1``,
+                                        ``b`` a boundary, traces the preset as its first duty
+slew_done_first_sample                  ``STATUS.SLEW_DONE``, ``SLEW_VALUE`` and ``IRQ_STATUS`` read in
+                                        exact cycles around the hand-over of the first soft-start sample
 replay_<case>                           each recorded sequence of ``dv/tests/cases`` replayed open loop
 sharing_400k, _1m, _2m                  phases within 3% of rating of the rail mean after 200 periods,
                                         ADC intervals 10 and 16, the rail in run with normal protection
@@ -506,6 +517,12 @@ Known weaknesses
   model raises it in the hand-over cycle of the sample, the cycle in which the specification
   decides whether the compensator takes it.
 * ``OC_COUNT`` and ``TELEM_V`` are not predicted.
+* The trace gives the model a few lines from inside the design (the trimmed sample, the slewed
+  target, the commit strobe, the rail state and the driving count), where the specification
+  leaves their cycle open, so the model does not check those cycles itself.
+* The proofs read the RTL with ``SYNTHESIS`` defined, as ``read_slang`` does by default, so the
+  assertion sections at the end of the RTL modules run in simulation only, and the properties
+  proved are those of the harnesses in ``dv/formal``.
 * The specification does not say whether a retry-limit latch changes the fault code in
   ``FAULT_STATUS``, so after one the model accepts the code before it or the retry-limit code.
 * The soft-start rule for the low side is judged at each low-side edge with the target of that
@@ -535,8 +552,10 @@ Each sequence and count also runs from a preset at 12 V taken from its first sam
 ``lfilter`` from ``zi = [Y0, (a2 + a3) Y0, a3 Y0]``. The first element equals the sum of the
 a-terms only when the a-coefficients sum to 1, so the preset start runs on three sets: the
 sequence's own, a leaky one with 10486 (1% of 2^20) taken off ``a1``, and one with ``a3`` moved
-into ``a2``. On this revision the script checked 56,000 duties in 40 runs (five sequences, two
-counts, four starts). The largest deviation in every run is at most one duty LSB (2^-16).
+into ``a2``. Further runs change ``N`` from sample to sample and set ``DMIN`` to 0x0800, so the
+history headroom after a change of gain is exercised, and there the histories are held to the
+bound as well as the duties. On this revision the script checked 210,000 values. The largest
+deviation is 0.0625 x 2^-12 at a fixed ``N`` and 0.39 x 2^-12 with ``N`` changing.
 
 Recorded sequences
 ------------------

@@ -12,7 +12,7 @@ from scipy import signal
 sys.dont_write_bytecode = True
 
 from case_file import read_case
-from nvr_model import DUTY_SHIFT, GAIN_ONE, GAIN_TABLE, MAX_PHASES, CompConfig, CompensatorRail, preset_duty, sat
+from nvr_model import GAIN_ONE, GAIN_TABLE, MAX_PHASES, CompConfig, CompensatorRail, preset_duty, sat
 
 TOLERANCE = 2.0**-12
 PRESET_GAIN = 11185
@@ -22,13 +22,22 @@ ERROR_SCALE = 2.0**-14
 COEF_SCALE = 2.0**-20
 Y_SCALE = 2.0**-30
 
+# Headroom below DMIN after a change of gain, in duty units
+WINDOW_OUTPUTS = 16
+WINDOW_HEADROOM = 0.25
+RAMP_STEP = 1.0 / 64
 
-def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None):
+# Driving counts and how many samples each lasts, so windows open, restart and run out
+CHANGING = ((1, 40), (4, 10), (12, 35), (2, 5), (2, 20), (6, 50), (0, 20), (1, 30), (3, 25), (8, 3), (5, 60))
+FLOOR = 0x0800
+
+
+def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, headroom=0.0):
     """One sample of lfilter from the fixed-point state, with the same nonlinearities in floating point.
 
     The new error is scaled by G(N) / 4096 without rounding, the history holds the fixed-point
     normalized errors, and boost works on the raw error as in the design. The first output of a
-    preset start begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead.
+    preset start begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead. Returns the history and the duty.
     """
     b = np.array(coefs[:4], dtype=float) * COEF_SCALE * ERROR_SCALE
     a = np.concatenate(([1.0], -np.array(coefs[4:], dtype=float) * COEF_SCALE))
@@ -40,16 +49,49 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
         start = preset * Y_SCALE
         a2, a3 = coefs[5] * COEF_SCALE, coefs[6] * COEF_SCALE
         state = np.array([start, (a2 + a3) * start, a3 * start])
-    scaled = float(np.clip(error * GAIN_TABLE[count - 1] / GAIN_ONE, -32768.0, 32767.0))
+    gain = GAIN_TABLE[min(max(count, 1), MAX_PHASES) - 1]
+    scaled = float(np.clip(error * gain / GAIN_ONE, -32768.0, 32767.0))
     u, _ = signal.lfilter(b, a, [scaled], zi=state)
     u = float(np.clip(u[0], -2.0, 2.0 - Y_SCALE))
     dmin = cfg.dmin / 65536.0
     dmax = cfg.dmax / 65536.0
-    history = min(max(u, dmin), dmax)
+    history = dmax if dmin > dmax else min(max(u, dmin - headroom), dmax)
     boost = 0.0
     if cfg.boost_enable and abs(error) > cfg.boost_threshold:
         boost = np.sign(error) * (abs(error) - cfg.boost_threshold) * 2.0**cfg.boost_shift / 65536.0
-    return min(max(history + boost, dmin), dmax)
+    return history, min(max(max(history, dmin) + boost, dmin), dmax)
+
+
+class Headroom:
+    """Window and ramp after every change of the normalization gain."""
+
+    def __init__(self):
+        self.gain = None
+        self.left = 0
+        self.value = 0.0
+
+    def next(self, count):
+        gain = GAIN_TABLE[min(max(count, 1), MAX_PHASES) - 1]
+        if self.gain is not None and gain != self.gain:
+            self.left = WINDOW_OUTPUTS
+        self.gain = gain
+        if self.left:
+            self.left -= 1
+            self.value = WINDOW_HEADROOM
+        else:
+            self.value = max(self.value - RAMP_STEP, 0.0)
+        return self.value
+
+
+def count_schedule(count, length):
+    """Driving count of every sample, fixed or from the changing schedule."""
+    if count != "changing":
+        return [count] * length
+    counts = []
+    while len(counts) < length:
+        for value, run in CHANGING:
+            counts += [value] * run
+    return counts[:length]
 
 
 def variant(values, kind):
@@ -63,16 +105,20 @@ def variant(values, kind):
 
 
 def replay(case, count=MAX_PHASES, gain=None, kind=""):
-    """Bit-exact duties and the float reference over one recorded sequence, optionally from a
-    soft-start preset and on a changed coefficient set."""
+    """Bit-exact duties and histories and the float reference over one recorded sequence, optionally
+    from a soft-start preset, on a changed coefficient set or with DMIN raised."""
     coef_sets = {bank: variant(values, kind) for bank, values in case.coefs.items()}
     regs = dict(case.regs)
+    if kind == "floor":
+        regs["DUTY_LIMIT"] = (regs["DUTY_LIMIT"] & ~0xFFFF) | FLOOR
     pending = {}
     actions = {}
     for sample, text in case.actions:
         actions.setdefault(sample, []).append(text)
     comp = CompensatorRail()
+    headroom = Headroom()
     bank = regs["BANK"]
+    counts = count_schedule(count, len(case.raw))
     fixed = []
     reference = []
     for number, (raw, target) in enumerate(zip(case.raw, case.target)):
@@ -92,9 +138,10 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
         if gain is not None and number == 0:
             comp.preset(preset_duty(raw, gain, cfg))
             start = comp.preset_sum
-        expected = float_step(coefs, comp.errors, comp.outputs, error, cfg, count, start)
-        result = comp.step(error, coefs, cfg, count)
-        fixed.append(result.duty / 65536.0)
+        expected = float_step(coefs, comp.errors, comp.outputs, error, cfg, counts[number], start,
+                              headroom.next(counts[number]))
+        result = comp.step(error, coefs, cfg, counts[number])
+        fixed.append((result.history * Y_SCALE, result.duty / 65536.0))
         reference.append(expected)
     return np.array(fixed), np.array(reference)
 
@@ -102,9 +149,10 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("cases", nargs="*")
-    parser.add_argument("--counts", type=int, nargs="+", default=[MAX_PHASES, 4],
-                        help="active counts N to normalize with")
+    parser.add_argument("--counts", nargs="+", default=[str(MAX_PHASES), "4", "changing"],
+                        help="driving counts N to normalize with, or changing for the schedule")
     args = parser.parse_args()
+    counts = [value if value == "changing" else int(value) for value in args.counts]
     here = os.path.dirname(os.path.abspath(__file__))
     paths = args.cases or sorted(p for p in glob.glob(os.path.join(here, "..", "tests", "cases", "*.txt"))
                                  if not os.path.basename(p).startswith("coef_"))
@@ -112,24 +160,32 @@ def main():
     if not paths:
         print("no recorded sequences found")
         failed = 1
-    # Every sequence also runs from a preset at 12 V, on its own set, a leaky one and one with a3 = 0
-    starts = [(None, ""), (PRESET_GAIN, ""), (PRESET_GAIN, "leaky"), (PRESET_GAIN, "no a3")]
+    # Every sequence also runs from a preset at 12 V, on its own set, a leaky one, one with a3 = 0
+    # and with DMIN raised. Duties and histories are both held to the bound.
+    starts = [(None, ""), (PRESET_GAIN, ""), (PRESET_GAIN, "leaky"), (PRESET_GAIN, "no a3"), (PRESET_GAIN, "floor")]
+    below_total = 0
     for path in paths:
         case = read_case(path)
         for gain, kind in starts:
-            label = (", preset" if gain else "") + (f", {kind} set" if kind else "")
-            for count in args.counts:
+            label = (", preset" if gain else "") + (f", {kind}" if kind else "")
+            for count in counts:
                 fixed, reference = replay(case, count, gain, kind)
-                deviation = np.abs(fixed - reference)
-                worst = int(np.argmax(deviation)) if len(deviation) else 0
-                bad = int(np.count_nonzero(deviation > TOLERANCE))
-                passed += len(deviation) - bad
-                failed += bad
-                if not len(deviation):
+                if not len(fixed):
                     failed += 1
                     continue
-                print(f"{case.name} N={count}{label}: {len(deviation)} duties, first {fixed[0] * 65536:.0f}, "
-                      f"largest deviation {deviation.max() * 4096:.4f} x 2^-12 at sample {worst}, {bad} outside")
+                deviation = np.abs(fixed - reference)
+                worst = np.argmax(deviation, axis=0)
+                bad = np.count_nonzero(deviation > TOLERANCE, axis=0)
+                passed += 2 * len(deviation) - int(bad.sum())
+                failed += int(bad.sum())
+                dmin = (FLOOR if kind == "floor" else case.regs["DUTY_LIMIT"] & 0xFFFF) / 65536.0
+                below = int(np.count_nonzero(fixed[:, 0] < dmin))
+                below_total += below
+                print(f"{case.name} N={count}{label}: {len(fixed)} outputs, first {fixed[0, 1] * 65536:.0f}, "
+                      f"{below} below DMIN, largest deviation {deviation[:, 1].max() * 4096:.4f} x 2^-12 (duty, "
+                      f"sample {worst[1]}) and {deviation[:, 0].max() * 4096:.4f} x 2^-12 (history, sample "
+                      f"{worst[0]}), {int(bad.sum())} outside")
+    print(f"{below_total} histories below DMIN")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -36,6 +36,11 @@ DROOP_SETTLE = 4
 GAIN_TABLE = (49152, 24576, 16384, 12288, 9830, 8192, 7022, 6144, 5461, 4915, 4468, 4096)
 GAIN_ONE = 4096
 
+# History headroom below DMIN after a change of gain
+HEADROOM = 16384
+HEADROOM_WINDOW = 16
+HEADROOM_STEP = 1024
+
 # Current path
 ICODE_MAX = 1023
 IADC_INTERVAL_MAX = 16
@@ -191,10 +196,14 @@ def droop_codes(r_ll, rail_current):
     return min((r_ll * max(rail_current, 0)) >> 16, VCODE_MAX)
 
 
+def gain_of(count):
+    """G(N), with N = 0 taken as 1."""
+    return GAIN_TABLE[min(max(count, 1), MAX_PHASES) - 1]
+
+
 def normalize(error, count):
     """Error scaled by the driving count, e' = sat16((e * G(N) + 2048) >>> 12)."""
-    gain = GAIN_TABLE[min(max(count, 1), MAX_PHASES) - 1]
-    return sat((error * gain + 2048) >> 12, 16)
+    return sat((error * gain_of(count) + 2048) >> 12, 16)
 
 
 def current_average(valley, peak, zero, gain):
@@ -257,6 +266,7 @@ class CompResult:
     boost: int
     duty: int
     ontime: int
+    headroom: int = 0
 
 
 class CompensatorRail:
@@ -269,13 +279,24 @@ class CompensatorRail:
         self.errors = [0, 0, 0]
         self.outputs = [0, 0, 0]
         self.preset_sum = None
+        self.last_gain = None
+        self.window = 0
+        self.headroom = 0
 
     def copy(self):
         other = CompensatorRail()
         other.errors = list(self.errors)
         other.outputs = list(self.outputs)
         other.preset_sum = self.preset_sum
+        other.last_gain = self.last_gain
+        other.window = self.window
+        other.headroom = self.headroom
         return other
+
+    def key(self):
+        """Everything that decides later outputs, for telling candidate states apart."""
+        return (tuple(self.errors), tuple(self.outputs), self.preset_sum, self.last_gain, self.window,
+                self.headroom)
 
     def preset(self, duty):
         """Soft-start preset: the next output's partial sum is Y0 itself, and every y of the history
@@ -301,10 +322,24 @@ class CompensatorRail:
             total = sat(total + round20(coef * operand), 32)
         return total
 
+    def advance_headroom(self, count):
+        """H of the next output. The first output after a clear has no gain before it."""
+        gain = gain_of(count)
+        if self.last_gain is not None and gain != self.last_gain:
+            self.window = HEADROOM_WINDOW
+        self.last_gain = gain
+        if self.window:
+            self.window -= 1
+            self.headroom = HEADROOM
+        else:
+            self.headroom = max(self.headroom - HEADROOM_STEP, 0)
+        return self.headroom
+
     def step(self, error, coefs, cfg, count=MAX_PHASES):
         """Run one sample with the seven coefficients of its output, normalized by the active count."""
         error = sat(error, 16)
         scaled = normalize(error, count)
+        headroom = self.advance_headroom(count)
         # The three rounded a-products of Y0 can sum to Y0 - 1, so output 0 takes Y0 as it is
         if self.preset_sum is not None:
             partial = self.preset_sum
@@ -312,17 +347,23 @@ class CompensatorRail:
         else:
             partial = self.partial(coefs)
         output = sat(partial + round20(coefs[0] * (scaled << ERR_SHIFT)), 32)
-        history = min(max(output, cfg.dmin << DUTY_SHIFT), cfg.dmax << DUTY_SHIFT)
+        floor = cfg.dmin << DUTY_SHIFT
+        ceiling = cfg.dmax << DUTY_SHIFT
+        if cfg.dmin > cfg.dmax:
+            history = ceiling
+        else:
+            history = min(max(output, (cfg.dmin - headroom) << DUTY_SHIFT), ceiling)
 
         boost = 0
         if cfg.boost_enable and abs(error) > cfg.boost_threshold:
             boost = (abs(error) - cfg.boost_threshold) << cfg.boost_shift
             boost = boost if error > 0 else -boost
-        duty = min(max((history >> DUTY_SHIFT) + boost, cfg.dmin), cfg.dmax)
+        duty = min(max((max(history, floor) >> DUTY_SHIFT) + boost, cfg.dmin), cfg.dmax)
 
         self.errors = [scaled] + self.errors[:2]
         self.outputs = [history] + self.outputs[:2]
-        return CompResult(error, scaled, partial, output, history, boost, duty, ontime_of(duty, cfg.period))
+        return CompResult(error, scaled, partial, output, history, boost, duty, ontime_of(duty, cfg.period),
+                          headroom)
 
 
 def slew_step(target, committed, rate, steps=1):
@@ -1504,7 +1545,7 @@ class TraceModel:
                      f"N {sample.counts}, e {result.error}, bank {sample.banks}, u {result.output})")
         states = {}
         for _, state in match:
-            states.setdefault((tuple(state.errors), tuple(state.outputs)), state)
+            states.setdefault(state.key(), state)
         if len(states) > COMP_STATES_MAX:
             check.note(f"D @{cycle} rail {index}: {len(states)} filter states fit, kept {COMP_STATES_MAX}")
         rail.comps = list(states.values())[:COMP_STATES_MAX]

@@ -8,6 +8,8 @@ sys.dont_write_bytecode = True
 from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, Sample, TraceModel, normalize, ontime_of,
                        preset_duty, round20, sat, trim_voltage)
 
+HEADROOM_RAMP = [16384 - 1024 * k for k in range(1, 17)]
+
 RESULTS = {"passed": 0, "failed": 0}
 
 
@@ -513,6 +515,131 @@ def test_filter_states():
     expect(replay(300).failed == 1, "a duty that fits neither is found")
 
 
+def clamped_run(errors, counts, coefs, cfg, start=None):
+    """The filter with its history clamped at DMIN, written out from steps 1 to 8 with H = 0."""
+    history = [0, 0, 0] if start is None else [start << 14] * 3
+    past = [0, 0, 0]
+    preset = None if start is None else start << 14
+    results = []
+    for error, count in zip(errors, counts):
+        scaled = sat((error * GAIN_TABLE[min(max(count, 1), 12) - 1] + 2048) >> 12, 16)
+        if preset is not None:
+            partial, preset = preset, None
+        else:
+            partial = 0
+            for coef, operand in zip((coefs[1], coefs[2], coefs[3], coefs[5], coefs[6], coefs[4]),
+                                     (past[0] << 16, past[1] << 16, past[2] << 16, history[1], history[2],
+                                      history[0])):
+                partial = sat(partial + round20(coef * operand), 32)
+        output = sat(partial + round20(coefs[0] * (scaled << 16)), 32)
+        held = min(max(output, cfg.dmin << 14), cfg.dmax << 14)
+        results.append((output, held, min(max(held >> 14, cfg.dmin), cfg.dmax)))
+        past = [scaled] + past[:2]
+        history = [held] + history[:2]
+    return results
+
+
+def run_rail(errors, counts, coefs, cfg, start=None):
+    rail = CompensatorRail()
+    if start is not None:
+        rail.preset(start)
+    return [rail.step(error, coefs, cfg, count) for error, count in zip(errors, counts)]
+
+
+def test_headroom():
+    wide = CompConfig(dmin=0, dmax=0xE000, period=600)
+    floor = CompConfig(dmin=0x0800, dmax=0xE000, period=600)
+    swing = [round(900 * ((k * 37) % 11 - 5) / 5) for k in range(120)]
+
+    # One gain throughout is the clamp at DMIN, including Nd 0 against Nd 1
+    for cfg, counts in ((wide, [4] * 120), (floor, [1, 0] * 60), (floor, [12] * 120)):
+        plain = run_rail(swing, counts, COEFS, cfg, 4369)
+        clamped = clamped_run(swing, counts, COEFS, cfg, 4369)
+        expect([(r.output, r.history, r.duty) for r in plain] == clamped, f"one gain matches the clamp, {counts[:2]}")
+        expect(all(r.headroom == 0 for r in plain), f"one gain opens no window, {counts[:2]}")
+        expect(any(r.output < cfg.dmin << 14 for r in plain), f"the swing crosses DMIN, {counts[:2]}")
+
+    # Window of 16 outputs, then 16 outputs of ramp
+    zero = [0] * 60
+    headroom = [r.headroom for r in run_rail(zero, [4] * 5 + [1] * 55, COEFS, wide)]
+    expect(headroom == [0] * 5 + [16384] * 16 + HEADROOM_RAMP + [0] * 23, "window of 16, ramp of 16")
+    headroom = [r.headroom for r in run_rail(zero, [4] * 5 + [1, 0] * 27 + [1], COEFS, wide)]
+    expect(headroom == [0] * 5 + [16384] * 16 + HEADROOM_RAMP + [0] * 23, "Nd 0 and 1 do not restart it")
+
+    # A change inside the window or in the ramp opens a new window
+    headroom = [r.headroom for r in run_rail(zero, [4] * 3 + [1] * 5 + [2] * 52, COEFS, wide)]
+    expect(headroom == [0] * 3 + [16384] * 5 + [16384] * 16 + HEADROOM_RAMP + [0] * 20, "change in the window")
+    headroom = [r.headroom for r in run_rail(zero, [4] * 20 + [3] * 40, COEFS, wide)]
+    expect(headroom == [0] * 20 + [16384] * 16 + HEADROOM_RAMP + [0] * 8, "plain change")
+    headroom = [r.headroom for r in run_rail(zero, [12] + [6] * 20 + [3] * 39, COEFS, wide)]
+    expect(headroom == [0] + [16384] * 16 + HEADROOM_RAMP[:4] + [16384] * 16 + HEADROOM_RAMP + [0] * 7,
+           "change in the ramp")
+
+    # The first output after a clear or a preset opens nothing
+    rail = CompensatorRail()
+    rail.step(0, COEFS, wide, 4)
+    rail.clear()
+    expect(rail.step(0, COEFS, wide, 1).headroom == 0, "first output after a clear")
+    expect(rail.step(0, COEFS, wide, 2).headroom == 16384, "second output after a clear")
+    rail.clear()
+    rail.preset(4369)
+    expect(rail.step(0, COEFS, wide, 7).headroom == 0, "first output of a preset start")
+    rail.step(0, COEFS, wide, 2)
+    rail.clear()
+    expect(rail.headroom == 0 and rail.window == 0 and rail.last_gain is None, "clear drops the window")
+
+    # A fast add under a steady error: the history goes below DMIN and the duty stays at DMIN
+    for cfg in (wide, floor):
+        errors = [30] * 4 + [-60] * 12 + [20] * 30
+        counts = [1] * 4 + [4] * 42
+        results = run_rail(errors, counts, COEFS, cfg, 6000)
+        clamped = clamped_run(errors, counts, COEFS, cfg, 6000)
+        floor_y = cfg.dmin << 14
+        below = [n for n, r in enumerate(results) if r.history < floor_y]
+        expect(below and min(below) >= 4 and max(below) < 4 + 32, f"history below DMIN {cfg.dmin} in the window")
+        expect(all(r.history >= (cfg.dmin - r.headroom) << 14 for r in results), f"headroom bound, DMIN {cfg.dmin}")
+        expect(all(r.duty == min(max((min(max(r.output, floor_y), cfg.dmax << 14) >> 14) + r.boost, cfg.dmin),
+                                 cfg.dmax) for r in results), f"duty is the clamp's duty of u, DMIN {cfg.dmin}")
+        expect(all(r.duty >= cfg.dmin for r in results), f"duty never below DMIN {cfg.dmin}")
+        expect([r.duty for r in results[:5]] == [c[2] for c in clamped[:5]],
+               f"same duties up to the dive, DMIN {cfg.dmin}")
+        expect([r.duty for r in results] != [c[2] for c in clamped], f"later duties differ, DMIN {cfg.dmin}")
+
+    # Crossed limits hold y at DMAX inside a window
+    crossed = CompConfig(dmin=0x5000, dmax=0x4000, period=600)
+    results = run_rail([-3000] * 20, [4] + [2] * 19, COEFS, crossed)
+    expect(all(r.history == 0x4000 << 14 and r.duty == 0x4000 for r in results), "crossed limits give DMAX")
+    expect(results[1].headroom == 16384, "crossed limits in a window")
+
+    # Boost on the raw error goes on top of the clamped history
+    boost = CompConfig(dmin=0x0800, dmax=0xE000, boost_enable=1, boost_threshold=20, boost_shift=4, period=600)
+    results = run_rail([0, 0, -400, -400, 200], [12, 6, 6, 6, 6], [1 << 20, 0, 0, 0, 1 << 20, 0, 0], boost)
+    expect(results[3].history < 0x0800 << 14 and results[4].duty == min(max(0x0800 + 180 * 16, 0x0800), 0xE000),
+           "boost adds to DMIN, never to the history below it")
+
+
+def test_headroom_states():
+    # An integrator (b0 and a1 of 1.0). The second sample has e = 0 at Nd 4 or Nd 1, so both
+    # candidates have the same history and errors and differ only in the window. At e = -200 the
+    # Nd 1 candidate goes below 0 in its new window and the Nd 4 one stops at 0, which the fourth
+    # duty tells apart.
+    def replay(last):
+        model = TraceModel(1, 4)
+        rail = model.rails[0]
+        rail.coef[0] = [1 << 20, 0, 0, 0, 1 << 20, 0, 0]
+        cfg = CompConfig(dmin=0, dmax=0x4000, period=600)
+        for number, (error, counts) in enumerate(((100, [4]), (0, [4, 1]), (-200, [4]), (100, [4]))):
+            at = 100 * (number + 1)
+            rail.pending.append(Sample(at, at + 4, at + 4, 1000, 1000 + error, [0], counts, [0], cfg, at + 19))
+        for number, duty in enumerate((1200, 1200, 0, last)):
+            model.duty(100 * (number + 1) + 19, 0, duty)
+        return model.check
+
+    expect(replay(0).failed == 0, "the window candidate is kept")
+    expect(replay(1200).failed == 0, "the candidate without a window is kept")
+    expect(replay(600).failed == 1, "a duty that fits neither is found")
+
+
 def test_normalization():
     expect(normalize(100, 12) == 100 and normalize(-7, 12) == -7, "N = 12 leaves the error")
     expect(normalize(100, 4) == 300 and normalize(100, 0) == 1200, "N = 4 triples, N = 0 acts as 1")
@@ -534,6 +661,8 @@ def main():
     test_droop_timing()
     test_filter_states()
     test_normalization()
+    test_headroom()
+    test_headroom_states()
     test_dead_phase()
     test_sequencing()
     print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed")

@@ -465,6 +465,7 @@ module nvr_tb
   `include "nvr_tests_more.svh"
   `include "nvr_tests_review.svh"
   `include "nvr_tests_regulation.svh"
+  `include "nvr_tests_fast_add.svh"
   `include "nvr_tests_reset.svh"
   `include "nvr_tests_restart.svh"
   `include "nvr_tests.svh"

@@ -11,8 +11,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 from case_file import read_case, read_coefficients  # noqa: E402
-from nvr_model import (DUTY_SHIFT, CompConfig, CompensatorRail, droop_codes, ontime_of,  # noqa: E402
-                       sat)
+from nvr_model import DUTY_SHIFT, CompConfig, CompensatorRail, droop_codes, ontime_of, sat  # noqa: E402
 
 CASES = os.path.join(HERE, "..", "..", "tests", "cases")
 
@@ -47,40 +46,16 @@ TRACE_OWN = 15
 TRACE_OTHER = 14
 
 
-class PresetRail(CompensatorRail):
-    """The model's filter with the soft-start preset of the interface specification.
-
-    The first output takes p[0] = Y0 as it stands and the history starts at Y0 with zero errors.
-    """
-
-    def clear(self):
-        super().clear()
-        self.first_partial = None
-
-    def load_preset(self, y0):
-        self.errors = [0, 0, 0]
-        self.outputs = [y0, y0, y0]
-        self.first_partial = y0
-
-    def partial(self, coefs):
-        if self.first_partial is not None:
-            value = self.first_partial
-            self.first_partial = None
-            return value
-        return super().partial(coefs)
-
-
 # Legal VIN_GAIN, a stage input of 20 V down to 4.5 V. Any other value acts as 0.
 VIN_GAIN_MIN = 6711
 VIN_GAIN_MAX = 29826
 
 
 def preset_of(code, vin_gain, dmin, dmax):
-    """Y0 = min(max((v * VIN_GAIN) >> 12, DMIN), DMAX) << 14."""
+    """d0 = min(max((v * VIN_GAIN) >> 12, DMIN), DMAX)"""
     if not VIN_GAIN_MIN <= vin_gain <= VIN_GAIN_MAX:
         vin_gain = 0
-    duty = min(max((code * vin_gain) >> 12, dmin), dmax)
-    return duty << DUTY_SHIFT
+    return min(max((code * vin_gain) >> 12, dmin), dmax)
 
 
 def own_cycle(rail, cycle):
@@ -155,8 +130,9 @@ class RailPlan:
 
 
 def expected_outputs(plan):
-    """Replay the rail's events through the model to get duties, trace cycles and raw errors."""
-    comp = PresetRail()
+    """Replay the rail's events through the model to get duties, trace cycles and raw errors. A
+    replaced or abandoned sample never reaches the model, so it sets no gain for the next output."""
+    comp = CompensatorRail()
     cfg = {"period": 600, "dmin": 0, "dmax": 0x4000, "boost_en": 0, "thr": 0, "shift": 0,
            "droop": 0, "bank": 0}
     banks = [[0] * 7, [0] * 7]
@@ -171,6 +147,7 @@ def expected_outputs(plan):
     queue = []
     outputs = []
     errors = []
+    below = []
     overrun = 0
     swaps = []
     last_duty = 0
@@ -182,8 +159,10 @@ def expected_outputs(plan):
 
     def compute(sample):
         if sample["preset"] is not None:
-            comp.load_preset(sample["preset"])
+            comp.preset(sample["preset"])
         result = comp.step(sample["error"], banks[sample["bank"]], sample["cfg"], count=sample["count"])
+        if result.history < sample["cfg"].dmin << DUTY_SHIFT:
+            below.append(sample["cycle"])
         outputs.append((sample["cycle"], result.duty, result.ontime, trace_cycle(plan.rail, sample["start"])))
         return result.duty
 
@@ -220,6 +199,12 @@ def expected_outputs(plan):
             banks[bank][index] = value - (1 << 24) if value >> 23 else value
         elif kind in (STATE, PROT):
             was_accepting = accepting()
+
+            # Duties traced before the change come from the history it may clear
+            while queue and (queue[0]["replaced"] or trace_cycle(plan.rail, queue[0]["start"]) < cycle):
+                sample = queue.pop(0)
+                if not sample["replaced"]:
+                    last_duty = compute(sample)
             if kind == STATE:
                 if values[0] == RAIL_SOFT_START and state in (RAIL_OFF, RAIL_FAULT):
                     comp.clear()
@@ -242,6 +227,7 @@ def expected_outputs(plan):
                     s["replaced"] = True
                 free_at = -100
             if not accepting():
+                comp.clear()
                 fresh = True
         elif kind == FEEDFORWARD:
             vin_gain = values[0]
@@ -299,7 +285,7 @@ def expected_outputs(plan):
     for sample in queue:
         if not sample["replaced"]:
             compute(sample)
-    return outputs, errors, overrun, checks
+    return outputs, errors, overrun, checks, below
 
 
 def main():
@@ -373,6 +359,7 @@ def rail_zero(bank0, bank1, garbage, load_step, windup, bank_s6):
     boost_at_dmin(plan, cycle + 60)
 
     preset_starts(plan, plan.last_cycle + 100)
+    changing_drive(plan, plan.last_cycle + 100, bank0)
     return plan
 
 
@@ -451,6 +438,84 @@ def soft_start(plan, cycle, vin_gain, dmin, dmax, code, step, own, samples):
     for index in range(samples):
         plan.sample(first + 50 * index, code, code + step * index)
     return first + 50 * samples + 50
+
+
+# Driving counts of the sweep, all thirteen values with 5, 7 and 11 more than once
+SWEEP_COUNTS = (1, 4, 5, 12, 7, 2, 11, 3, 0, 9, 6, 10, 8, 1, 5, 7, 11, 4)
+
+
+# Driving count and error of each sample of a dive. Nd 0 after Nd 1 opens no window, the step to
+# Nd 5 with a large negative error takes u below DMIN in its window, -400 in the ramp stops at
+# DMIN - H, and the change back to Nd 1 holds the history at DMIN - 16384.
+DIVE = ([(1, 2)] * 4 + [(0, 2)] * 2 + [(5, -120)] * 3 + [(5, 0)] * 6 + [(5, 4)] * 14 + [(5, -400)] * 2 +
+        [(5, 6)] * 12 + [(5, 1)] * 8 + [(1, -400)] * 2 + [(1, 3)] * 5 + [(0, 1)] * 3)
+
+
+def changing_drive(plan, cycle, bank):
+    """Nd changing from sample to sample, a replaced and a held sample next to Nd changes, a
+    restart at another Nd, and dives below DMIN inside the headroom window."""
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    plan.write_bank(cycle + 5, 0, bank)
+    plan.set_cfg(cycle + 10, dmin=0, dmax=0xE000, boost_en=0, thr=0, shift=0, droop=0, period=600, bank=0)
+    plan.set_feedforward(cycle + 12, 11185)
+    plan.drive_count(cycle + 20, SWEEP_COUNTS[0])
+    plan.set_state(cycle + 30, RAIL_SOFT_START)
+
+    # A new Nd 7 cycles before every hand-over, so nearly every output restarts the window
+    first = cycle + 40
+    for index in range(4 * len(SWEEP_COUNTS)):
+        at = first + 50 * index
+        if index:
+            plan.drive_count(at - 7, SWEEP_COUNTS[index % len(SWEEP_COUNTS)])
+        error = round(8 * math.sin(0.7 * index + 0.5)) or 2
+        plan.sample(at, 1600 - error, 1600)
+    cycle = first + 50 * 4 * len(SWEEP_COUNTS) + 50
+
+    # The sample at +3 is held at Nd 9 and replaced by the one at +6 at Nd 4. A replaced sample is
+    # no output, so the output of +6 is compared with Nd 2 of +0, and the one of +100 (Nd 11) with Nd 4.
+    plan.drive_count(cycle - 7, 2)
+    plan.sample(cycle, 1594, 1600)
+    plan.drive_count(cycle + 2, 9)
+    plan.sample(cycle + 3, 1608, 1600)
+    plan.drive_count(cycle + 5, 4)
+    plan.sample(cycle + 6, 1590, 1600)
+    plan.drive_count(cycle + 60, 11)
+    plan.sample(cycle + 100, 1605, 1600)
+
+    # The sample at +203 is held at Nd 1 and still opens a window, and the output of +300 (Nd 7) opens another
+    plan.sample(cycle + 200, 1593, 1600)
+    plan.drive_count(cycle + 202, 1)
+    plan.sample(cycle + 203, 1609, 1600)
+    plan.drive_count(cycle + 250, 7)
+    plan.sample(cycle + 300, 1596, 1600)
+    plan.sample(cycle + 350, 1603, 1600)
+
+    # Stopped at Nd 7 and restarted at Nd 5. The first output after the restart opens no window.
+    stop = cycle + 400
+    plan.set_state(stop, RAIL_FAULT, PROT_HICCUP)
+    plan.drive_count(stop + 20, 5)
+    plan.set_state(stop + 40, RAIL_SOFT_START)
+    first = stop + 50
+    for index, count in enumerate((5, 1, 12, 7, 3, 11)):
+        if index:
+            plan.drive_count(first + 50 * index - 7, count)
+        plan.sample(first + 50 * index, 1524 + 3 * (index % 2), 1530)
+    cycle = first + 350
+
+    # Dives from a preset start, with DMIN at 0 and at 0x0800
+    for dmin in (0, 0x0800):
+        plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+        plan.set_cfg(cycle + 10, dmin=dmin)
+        plan.drive_count(cycle + 20, DIVE[0][0])
+        plan.set_state(cycle + 30, RAIL_SOFT_START)
+        first = cycle + 40
+        for index, (count, error) in enumerate(DIVE):
+            at = first + 50 * index
+            if index and count != DIVE[index - 1][0]:
+                plan.drive_count(at - 7, count)
+            plan.sample(at, 1600 - error, 1600)
+        cycle = first + 50 * len(DIVE) + 50
+    plan.last_cycle = cycle
 
 
 def burst(plan, cycle, value, target):
@@ -582,8 +647,10 @@ def drive(plan, case, first_index, last_index, first, spacing, boundary_offset, 
 def write_run(out, run, plans):
     stimulus = []
     expected = []
+    below = 0
     for plan in plans:
-        outputs, errors, overrun, checks = expected_outputs(plan)
+        outputs, errors, overrun, checks, dives = expected_outputs(plan)
+        below += len(dives)
         stimulus += plan.events + checks
         for cycle, duty, ontime, trace in outputs:
             expected.append(f"{plan.rail} {cycle} {duty} {ontime} {trace}")
@@ -600,7 +667,9 @@ def write_run(out, run, plans):
     with open(os.path.join(out, f"comp_{run}.exp"), "w") as handle:
         handle.write("\n".join(expected) + "\n")
     duties = sum(1 for e in expected if not e.startswith(("overrun", "error")))
-    print(f"{run}: {len(stimulus)} events, {duties} duties")
+    if not below:
+        raise SystemExit(f"{run}: no history below DMIN")
+    print(f"{run}: {len(stimulus)} events, {duties} duties, {below} with the history below DMIN")
 
 
 if __name__ == "__main__":

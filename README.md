@@ -42,8 +42,9 @@ in its own section below.
 - Three-pole, three-zero IIR per rail with 24-bit coefficients, a 32-bit saturating accumulator, a
   shared four-stage 24 by 32 bit MAC in fixed even and odd slots, anti-windup, load-line droop,
   nonlinear boost, duty clamps and two coefficient banks swapped at a period boundary. The error
-  is scaled by 12 over the number of driving phases, so the loop gain does not fall with N.
-  Coefficient sets for each sample count S and switching frequency are in `dv/tests/cases`.
+  is scaled by 12 over the number of driving phases, so the loop gain does not fall with N, and
+  after a change of that number the history may sit briefly below `DMIN`, so the filter's answer
+  to the change is not cut in half by the clamp. Coefficient sets for each sample count S and switching frequency are in `dv/tests/cases`.
 - Dual-edge modulators with four-bit dither (1/9600 average resolution at 1 MHz), minimum on and
   off times, dead time, three-state outputs, light-load pulse skipping with diode emulation, and a
   switching frequency from 400 kHz to 2 MHz.
@@ -128,7 +129,7 @@ mutant row of each table, not by another `.ci/run`. Targets are those of the req
 | Phase loss, stage fault and dead phase | off within two periods, the rest re-interleaved within four, rail inside its window, no drive until cleared | every bound held in `phase_loss_stage_fault`, `phase_loss_dead_phase`, `dead_phase_points_of_period` and `shed_and_phase_loss_four`. The tests check the bounds and print no time | `make coverage` (`phase_loss_*`, `dead_phase_*`) |
 | Shedding, load ramped down and up | count follows the hysteresis, no double or missing pulse | `shedding_ramp` passes with the add and shed monitor on | `make coverage` (`shedding_ramp`) |
 | Duty of the RTL against the bit-exact model | every duty identical | every duty identical in every model-checked test that passed, the recorded sequences replayed included | `make coverage` (its test run) |
-| Duty against the SciPy float reference, every recorded sequence, at N of 12 and 4, from a zero and from a preset start | 2^-12 of full scale | 0.0625 x 2^-12 | `make test` (`test-model`) |
+| Duty against the SciPy float reference, every recorded sequence, at N of 12 and 4, from a zero and from a preset start, and with N changing and `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N, 0.390 x 2^-12 with N changing (0.393 for the history), 210,000 checks | `make test` (`test-model`) |
 | Phase and gain margin of the coefficient sets, worst over every N of every set (S of 1, 2, 3, 4, 6 and 12 at 400 kHz, 1 MHz and 2 MHz) | 45 degrees, 6 dB | 49.1 degrees (S 4, 1 MHz), 6.9 dB (S 12, 400 kHz, one phase) | `make test` (`test-model`, `design_coefficients.py`) |
 | Unit testbenches | all pass | nvr_comp and nvr_dpwm, 266,155 checks passed | `make coverage` (its test run) |
 | Top-level tests, both builds | all pass | 152 passed and 1 known failure (below) | `make coverage` (its test run) |
@@ -136,46 +137,46 @@ mutant row of each table, not by another `.ci/run`. Targets are those of the req
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
 | Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06 and M25 proved equivalent, M09 and M10 waived | `make mutants` |
 | `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 42 minutes on 8 cores with the DPC's tests and mutants, while a layout routed with four threads and two testbench builds ran on the same machine. CPU time was not recorded and the run was not measured on 2 cores. The release 1.0 run took 102 minutes of CPU time, and the DPC adds roughly 45 (about 15 of test runs, its builds and model comparisons, and 172 s of mutants on 8 cores), so about 75 minutes on 2 cores by estimate | `bash .ci/run` |
-| Large build, cells and flops per unit | none set | see the table below, 173,421 cells and 16,874 flops with every module kept | `make area` |
-| Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 150,193 cells; setup before placement +52.7 ps at the slow corner (APB address into `o_slew_done` of rail 1 in nvr_ctrl) and +617.3 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet | `make synth` |
-| Small build, cells after synthesis | under 40,000 for a whole-block layout | 64,991 cells and 7,026 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
-| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +70.6 ps (nvr_comp), see the table below | `make pnr` |
+| Large build, cells and flops per unit | none set | see the table below, 175,995 cells and 16,946 flops with every module kept | `make area` |
+| Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 150,664 cells; setup before placement +121.0 ps at the slow corner (phase state to phase state in nvr_phase) and +383.7 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
+| Small build, cells after synthesis | under 40,000 for a whole-block layout | 65,179 cells and 7,048 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
+| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +1.9 ps (nvr_ctrl, the rail state flop to its port), see the table below | `make pnr` |
 | Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` passes on the netlist (within 1% 11,476 cycles after the soft start, worst sense-to-duty latency 19 cycles) | `make gls` |
 
 Cells and flops per unit of the large build (`make area`). Keeping every module boundary costs
-about 23,000 cells against the flat synthesis of `make synth` (150,193 cells). The design
+about 25,000 cells against the flat synthesis of `make synth` (150,664 cells). The design
 description discusses which per-phase logic could be shared.
 
 | Unit | Cells | Flops |
 | --- | --- | --- |
-| nvr_dpwm | 38,167 | 3,388 |
-| nvr_comp | 30,260 | 2,228 |
-| nvr_sense | 28,448 | 3,272 |
-| nvr_ctrl | 24,626 | 3,559 |
-| nvr_share | 22,111 | 2,062 |
-| nvr_phase | 19,249 | 1,296 |
-| nvr_prot | 10,510 | 1,045 |
+| nvr_dpwm | 39,739 | 3,388 |
+| nvr_comp | 31,427 | 2,296 |
+| nvr_sense | 28,456 | 3,274 |
+| nvr_ctrl | 24,744 | 3,561 |
+| nvr_share | 22,077 | 2,062 |
+| nvr_phase | 18,997 | 1,296 |
+| nvr_prot | 10,505 | 1,045 |
 | nvr_sync | 50 | 24 |
-| total | 173,421 | 16,874 |
+| total | 175,995 | 16,946 |
 
-Layout of the small build unit by unit (`make pnr`), slack in picoseconds. Every laid-out unit
-has every net routed and no router DRC violation. The layouts come from release 1.0's RTL and
-were not repeated here. Since then only nvr_comp changed, where the error gain now sums its
-partial products in pairs one stage earlier (a miter of the old and new unit passed a bounded
-proof of depth 6 from reset), so its row here and in the area table is from the RTL before
-that change. nvr_sense, nvr_share and nvr_prot were laid out from the revision before release
-1.0, and their files have not changed since except the package, which gained the `FEEDFORWARD`
-field that they do not read.
+Layout of the small build unit by unit (`make pnr`, the units run side by side with
+`NVR_PNR_UNITS`), slack in picoseconds. Every unit has every net routed and no router DRC
+violation. nvr_comp was laid out from this revision. The other six were laid out from commit
+7d13afd of the same series. Since then only the nvr_comp files of `rtl/` have changed, and no
+other unit instantiates them, so every file that goes into the other six netlists (their RTL, the
+packages, the flow configuration and the constraints) is the same in this revision. The constraints give each unit port the share of the cycle its path leaves to it
+(see `syn/constraints.sdc`), and time the synchronized stage fault input of nvr_prot as the
+synchronous input it is.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| nvr_comp | 18,694 | 2,305.5 | 70.6 | 86.1 | 507.0 | 16.0 | pass |
-| nvr_dpwm | 11,336 | 1,443.4 | 204.3 | 71.6 | 709.1 | 16.5 | pass |
-| nvr_share | 11,899 | 1,478.4 | 98.3 | 51.0 | 657.0 | 17.5 | pass |
-| nvr_phase | 5,888 | 722.8 | 77.4 | 33.9 | 648.0 | 16.6 | pass |
-| nvr_prot | 5,555 | 695.4 | 488.7 | 38.0 | 819.2 | 17.7 | pass |
-| nvr_sense | 11,142 | 1,403.7 | 247.1 | 55.4 | 718.7 | 18.0 | pass |
-| nvr_ctrl | 14,437 | 1,798.4 | 85.2 | 79.3 | 369.3 | 17.6 | pass |
+| nvr_comp | 19,024 | 2,356.3 | 33.9 | 85.9 | 274.7 | 13.9 | pass |
+| nvr_dpwm | 10,947 | 1,403.8 | 71.7 | 62.5 | 187.8 | 16.6 | pass |
+| nvr_share | 11,913 | 1,478.7 | 83.8 | 56.8 | 305.8 | 17.6 | pass |
+| nvr_phase | 5,938 | 726.7 | 75.0 | 34.4 | 268.1 | 16.5 | pass |
+| nvr_prot | 5,559 | 696.5 | 33.5 | 22.7 | 210.1 | 16.0 | pass |
+| nvr_sense | 11,394 | 1,430.2 | 89.2 | 65.3 | 225.9 | 16.3 | pass |
+| nvr_ctrl | 14,305 | 1,788.8 | 1.9 | 62.8 | 153.8 | 17.0 | pass |
 
 ## Known issues
 
@@ -203,11 +204,27 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
   when run begins (design review S21), and a pre-charge at no load is pulled down at run entry
   (0.69 V lowest in `preset_gain_zero`, design review S46). With `VIN_GAIN` set neither shows in the preset tests
   (`preset_start_*`, `preset_vin_*`).
+- `fast_add_load_step` (large build) and `shed_then_step_fast_add` (both builds) fail. A load
+  step on one phase, alone or within two samples of a shed to one phase, brings a fast add, the
+  filter's answer to the drop of the error scale holds the duty at 0 for 11 to 30 outputs, and the
+  output dips to 1261 to 1289 codes against UV at 1300, as the model predicts. The rules reviewed
+  that rescale the filter history instead overshoot in the same cases (design review N4).
+- `fast_add_dmin_headroom` fails on the large build. With `DMIN` at 0x0800 and the coefficient
+  set's `DMAX` of 0x4000, the fast add to twelve phases leaves the duty alternating between the two
+  limits and the output climbs past 0.90 V. It does so with the history headroom and without it.
+- The history clamp at `DMIN` still cuts a transient that no change of the driving count starts,
+  such as a load release at light load (an OV after a 60 A release on two phases at 2 MHz was seen
+  on the revision before the headroom), and a shed far above target can run deeper than the
+  headroom (design review N13, N14). No test of the project reaches either yet.
+- `a1 * y` saturates the 32-bit product for a history above about 0.79 of full duty with the
+  default coefficient sets, which is inside the reset `DMAX` of 0.875, so a duty held near that
+  limit does not hold (design review N12).
 - The large build synthesizes to far more cells than the 30,000 to 45,000 estimate, and the small
   build to more than 40,000, so the layout runs unit by unit.
 - The model computes every expected value from the ports, but where the specification leaves a
   cycle open (the cycle a fault is raised, a clear's start, `SWAP_DONE`) it accepts a window and
-  aligns to the design's state and commit lines. The windows are listed in the verification
+  aligns to lines of the design's trace (trimmed sample, slewed target, commit, rail state and
+  driving count). The windows are listed in the verification
   document under Tolerances. Where it cannot place a phase's skipped periods it bounds the droop by
   a range, and a range of 16 codes or more is tried at its two ends only.
 - No per-phase negative current limit is specified (design review S8).
