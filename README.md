@@ -114,16 +114,15 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 ## Measured results
 
 Each figure names the make target that measured it. The test, coverage, proof and mutant figures
-come from one run of `bash .ci/run` on a clean clone of commit 6d4fecc. The commit after it, which
-builds both testbenches through one function, was checked by a build of both and a run of
-`soft_start_regulates`, `droop_response` and `refused_accesses` on the small builds and one
-mutant row of each table, not by another `.ci/run`. Targets are those of the requirements.
+come from one run of `bash .ci/run` on a clean clone of commit 54c650e, and the synthesis, area,
+layout and gate-level figures from the same RTL. The commit after it changes this README only.
+Targets are those of the requirements.
 
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint, both builds | no warning, every waiver with a reason | no warning from Verilator `-Wall` or slang, every RTL file in Verible's format | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Sense-to-duty latency, worst over every sample of every top-level test | 40 cycles | 19 cycles in every test but `irq_events`, which holds a sample behind another on purpose and sees 34 (the specification's bound for a held sample). 18 to 19 in the model's comparison | `make coverage` (its test run) |
+| Sense-to-duty latency, worst over every sample of every top-level test | 40 cycles | 19 cycles in every test but `irq_events`, which holds a sample behind another on purpose and sees 34 (the specification's bound for a held sample), and `restart_droop_boundary`, which sees 33. 18 to 19 in the model's comparison | `make coverage` (its test run) |
 | Rail isolation, rail 0 with rail 1 busy against rail 1 idle | bit-identical duties | 21,564 rail-0 trace lines identical | `make coverage` (`rail_isolation_bit_exact`) |
 | Current sharing, worst phase from the rail mean after settling, every sharing test | 3% of rating | 1.17% (`sharing_phase_counts`, four phases at 96 A) | `make coverage` (`sharing_*`) |
 | Phase loss, stage fault and dead phase | off within two periods, the rest re-interleaved within four, rail inside its window, no drive until cleared | every bound held in `phase_loss_stage_fault`, `phase_loss_dead_phase`, `dead_phase_points_of_period` and `shed_and_phase_loss_four`. The tests check the bounds and print no time | `make coverage` (`phase_loss_*`, `dead_phase_*`) |
@@ -131,12 +130,12 @@ mutant row of each table, not by another `.ci/run`. Targets are those of the req
 | Duty of the RTL against the bit-exact model | every duty identical | every duty identical in every model-checked test that passed, the recorded sequences replayed included | `make coverage` (its test run) |
 | Duty against the SciPy float reference, every recorded sequence, at N of 12 and 4, from a zero and from a preset start, and with N changing and `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N, 0.390 x 2^-12 with N changing (0.393 for the history), 210,000 checks | `make test` (`test-model`) |
 | Phase and gain margin of the coefficient sets, worst over every N of every set (S of 1, 2, 3, 4, 6 and 12 at 400 kHz, 1 MHz and 2 MHz) | 45 degrees, 6 dB | 49.1 degrees (S 4, 1 MHz), 6.9 dB (S 12, 400 kHz, one phase) | `make test` (`test-model`, `design_coefficients.py`) |
-| Unit testbenches | all pass | nvr_comp and nvr_dpwm, 266,155 checks passed | `make coverage` (its test run) |
-| Top-level tests, both builds | all pass | 152 passed and 1 known failure (below) | `make coverage` (its test run) |
-| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.8% of lines (2317 of 2346), 97.1% of branches (636 of 655), every cover point hit | `make coverage` (`scripts/coverage.py`) |
+| Unit testbenches | all pass | nvr_comp and nvr_dpwm, 274,463 checks passed | `make coverage` (its test run) |
+| Top-level tests, both builds | all pass | 171 passed and 5 known failures (below) | `make coverage` (its test run) |
+| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.8% of lines (2372 of 2401), 97.2% of branches (648 of 667), every cover point hit | `make coverage` (`scripts/coverage.py`) |
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
 | Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06 and M25 proved equivalent, M09 and M10 waived | `make mutants` |
-| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 42 minutes on 8 cores with the DPC's tests and mutants, while a layout routed with four threads and two testbench builds ran on the same machine. CPU time was not recorded and the run was not measured on 2 cores. The release 1.0 run took 102 minutes of CPU time, and the DPC adds roughly 45 (about 15 of test runs, its builds and model comparisons, and 172 s of mutants on 8 cores), so about 75 minutes on 2 cores by estimate | `bash .ci/run` |
+| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 16 minutes on 8 cores with nothing else running, the DPC's tests and mutants included. CPU time was not recorded and the run was not measured on 2 cores. At most 64 minutes on 2 cores by estimate, if all eight cores were busy for the whole run | `bash .ci/run` |
 | Large build, cells and flops per unit | none set | see the table below, 175,995 cells and 16,946 flops with every module kept | `make area` |
 | Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 150,664 cells; setup before placement +121.0 ps at the slow corner (phase state to phase state in nvr_phase) and +383.7 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 65,179 cells and 7,048 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
@@ -292,7 +291,7 @@ Measured results of the DPC. Targets are those of the plan.
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint and elaboration, both builds | no warning, no latch but the clock gates, no loop, undriven or multiply driven net | none | `make lint`, `make elab` |
-| Top-level tests, both builds, every model-checked run against the model | all pass | 79 of 79 runs pass (42 tests), every model comparison identical | `make test-dpc-top` |
+| Top-level tests, both builds, every model-checked run against the model | all pass | 89 of 89 runs pass (47 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of 54c650e) |
 | Droop response | first forced-withheld edge exactly 3 cycles after the emergency code | exactly 3 cycles in every entry of every test, every domain | `make test-dpc-top` (`droop_response`, `emergency_full_ratio`, monitor) |
 | Edge spacing and floor | fewer than 1 edge of error at a constant ratio (2 more per forced skip), at most 64 cycles between enabled edges, 128 across a forced skip | worst spread 0.99998 edges, longest gaps 64 and 128 cycles | `make test-dpc-top` (`edge_spacing`, `ringing_at_floor`, monitor) |
 | Recovery | never faster than `RAMP_STEP` per `RAMP_INTERVAL` | every rise at most one step and at least one interval after the last, with settings of 0 and 1 included (for example 20 rises of at most 3,000 at least 10 cycles apart) | `make test-dpc-top` (`recovery_rate`, monitor) |
