@@ -12,7 +12,7 @@ from scipy import signal
 sys.dont_write_bytecode = True
 
 from case_file import read_case
-from nvr_model import GAIN_ONE, GAIN_TABLE, MAX_PHASES, CompConfig, CompensatorRail, preset_duty, sat
+from nvr_model import GAIN_ONE, MAX_PHASES, CompConfig, CompensatorRail, gain_of, preset_duty, sat
 
 TOLERANCE = 2.0**-12
 PRESET_GAIN = 11185
@@ -49,8 +49,7 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
         start = preset * Y_SCALE
         a2, a3 = coefs[5] * COEF_SCALE, coefs[6] * COEF_SCALE
         state = np.array([start, (a2 + a3) * start, a3 * start])
-    gain = GAIN_TABLE[min(max(count, 1), MAX_PHASES) - 1]
-    scaled = float(np.clip(error * gain / GAIN_ONE, -32768.0, 32767.0))
+    scaled = float(np.clip(error * gain_of(count) / GAIN_ONE, -32768.0, 32767.0))
     u, _ = signal.lfilter(b, a, [scaled], zi=state)
     u = float(np.clip(u[0], -2.0, 2.0 - Y_SCALE))
     dmin = cfg.dmin / 65536.0
@@ -71,7 +70,7 @@ class Headroom:
         self.value = 0.0
 
     def next(self, count):
-        gain = GAIN_TABLE[min(max(count, 1), MAX_PHASES) - 1]
+        gain = gain_of(count)
         if self.gain is not None and gain != self.gain:
             self.left = WINDOW_OUTPUTS
         self.gain = gain
