@@ -64,10 +64,10 @@ offset subtract, gain trim (two-stage multiply)     sense      3
 error against slewed target less droop, registered  comp       1
 normalization by the driving count                  comp       2
 wait for own MAC slot                               comp       0 or 1
-b0 times e'[n], issue register and four stages      comp       5
+b0 times f[n], issue register and four stages       comp       5
 register product                                    comp       1
 add partial sum, saturate                           comp       1
-history clamp, boost, duty clamp                    comp       2
+history select and freeze, boost, duty clamp        comp       2
 duty times period to on-time, trace out             comp       2
 per-phase trim add, clamp, compare load             dpwm       2
 ==================================================  =========  ======
@@ -288,8 +288,9 @@ both builds have the same schedule.
 
 The unit is split into the top (``nvr_comp``, slot bit and MAC request mux), one
 ``nvr_comp_rail`` per rail, the shared ``nvr_comp_mac``, and three small per-rail multipliers
-(``nvr_comp_droop``, ``nvr_comp_gain`` and ``nvr_comp_ontime``). The preset multiplier sits inside
-``nvr_comp_rail``. ``nvr_comp_gain_table`` is the one generated file of the unit, written by
+(``nvr_comp_droop``, ``nvr_comp_gain`` and ``nvr_comp_ontime``). The preset multiplier and the
+rescale multiplier sit inside ``nvr_comp_rail``. ``nvr_comp_gain_table`` holds the gains ``G(N)``
+and the ratios ``r``. It is the one generated file of the unit, written by
 ``scripts/gen_gain_table.py``.
 
 Shared MAC
@@ -307,37 +308,39 @@ Update schedule
 ~~~~~~~~~~~~~~~
 
 The error is first scaled in three stages (see `Error normalization`_), so the first product,
-``b0 e'[n]``, issues in the first own slot at or after the start plus three. We call that cycle
+``b0 f[n]``, issues in the first own slot at or after the start plus three. We call that cycle
 ``I``. The other six products issue every other cycle in the order of the partial sum, so each
 lands in an own slot.
 
 ======  ==========  =============  ========  ==================================
 Issue   Product     Operand        Returns   Used for
 ======  ==========  =============  ========  ==================================
-I       b0          e'[n] << 16    I + 5     output u[n]
-I + 2   b1          e'[n] << 16    I + 7     starts the partial p[n+1]
-I + 4   b2          e'[n-1] << 16  I + 9     p[n+1]
-I + 6   b3          e'[n-2] << 16  I + 11    p[n+1]
+I       b0          f[n] << 8      I + 5     output u[n]
+I + 2   b1          e'[n] << 8     I + 7     starts the partial p[n+1]
+I + 4   b2          e'[n-1] << 8   I + 9     p[n+1]
+I + 6   b3          e'[n-2] << 8   I + 11    p[n+1]
 I + 8   a2          y[n-1]         I + 13    p[n+1]
 I + 10  a3          y[n-2]         I + 15    p[n+1]
 I + 12  a1          y[n]           I + 17    p[n+1], complete in cycle I + 19
 ======  ==========  =============  ========  ==================================
 
-``a1 y[n]`` goes last because it needs the clamped output, which is ready in cycle ``I + 8``. The
-history shifts when it issues, so only two past errors and two past outputs are stored. The
-``b0`` product is registered at the MAC output in ``I + 6``, so the 33-bit saturating add of
-``I + 7`` starts from a flop. The history clamp, the boost and duty clamp, and the two on-time
-stages take one cycle each, and the duty is traced in ``I + 11``.
+``f[n]`` equals ``e'[n]`` except at a change of gain, and after a change the ``b2`` to ``a1``
+operands are the rescaled history values (see `History freeze and rescale`_). ``a1 y[n]`` goes last
+because it needs ``y[n]`` from the history stage, which is ready in cycle ``I + 8``, or in
+``I + 12`` after a rescale. The history shifts when it issues, so only two past errors and two past
+outputs are stored. The ``b0`` product is registered at the MAC output in ``I + 6``, so the 33-bit
+saturating add of ``I + 7`` starts from a flop. The history select, the boost and duty clamp, and
+the two on-time stages take one cycle each, and the duty is traced in ``I + 11``.
 
 Boost needs only the raw ``e[n]`` and its settings, so it is computed in two stages from the start.
 A boost above ``2^17 - 1`` in magnitude always ends at a duty limit, so it is saturated there to
 keep the duty adder short.
 
 For example, rail 1 owns the odd cycles. A sample handed over in cycle 100 starts at once, its
-``e'`` is registered at the end of cycle 102, and ``b0`` issues in cycle 103. Its duty is traced in
-cycle 114, 18 cycles after ``i_vadc_valid`` in cycle 96, and the next partial is complete in cycle
-122. Had it been handed over in cycle 101, an own cycle, ``b0`` would wait for cycle 105 and the
-duty would be traced 19 cycles after its strobe.
+``f[n]`` is registered at the end of cycle 102, and ``b0`` issues in cycle 103. Its duty is traced
+in cycle 114, 18 cycles after ``i_vadc_valid`` in cycle 96, and the next partial is complete in
+cycle 122. Had it been handed over in cycle 101, an own cycle, ``b0`` would wait for cycle 105 and
+the duty would be traced 19 cycles after its strobe.
 
 ============================================  ==========
 Interval                                      Cycles
@@ -357,67 +360,133 @@ starts, or in the cycle after an update starts in an own cycle.
 Error and droop
 ~~~~~~~~~~~~~~~
 
-The error, the duty limits, the boost settings and the gain ``G(Nd)`` are latched in the hand-over
-cycle and travel with the sample through the hold. The raw error also leaves on ``o_error`` in the
-cycle after the hand-over, for the fast add in ``nvr_phase``. The droop has its own two-stage
-multiplier, started by ``rail_current_valid``. It is held at 0 while the rail does not accept
-samples, and a small counter drops every rail current that arrives in the first five cycles of
-acceptance. Such a current belongs to a boundary at or before the first cycle of the soft start
-(the sum takes four cycles), and on a restart through hiccup the master counter keeps running,
-so those boundaries exist.
+The error, ``max(T - D, 0)``, ``VIN_GAIN`` (0 when it is not legal), the duty limits, the boost
+settings, the gain ``G(Nd)``, the count ``N' = max(Nd, 1)`` and a bit that marks a hand-over in
+soft start are latched in the hand-over cycle and travel with the sample through the hold, so a
+held sample is computed with the values of its own hand-over. The raw error also leaves on
+``o_error`` in the cycle after the hand-over, for the fast add in ``nvr_phase``. The droop has its
+own two-stage multiplier, started by ``rail_current_valid``. It is held at 0 while the rail does
+not accept samples, and a small counter drops every rail current that arrives in the first five
+cycles of acceptance. Such a current belongs to a boundary at or before the first cycle of the soft
+start (the sum takes four cycles), and on a restart through hiccup the master counter keeps
+running, so those boundaries exist.
 
 Error normalization
 ~~~~~~~~~~~~~~~~~~~
 
 At the update start ``nvr_comp_gain`` only registers the 16-bit error and its 16-bit gain. The
 next cycle forms four 16 by 4 bit partial products and adds them in pairs, and the cycle after
-adds the pairs and the rounding constant, saturates and registers ``e'``. Summing all four
-products in one cycle was too slow at the slow corner, and so was a multiply right after the
-error subtract, its saturation and the hold mux, which is why the first stage only registers.
-We multiply after the start rather than at the hand-over, so one multiplier per rail serves fresh
-and held samples alike and a replaced sample costs nothing. The register holds ``e'`` for the
-``b0`` and ``b1`` issues and shifts it into the error history when ``a1 y[n]`` issues.
+adds the pairs and the rounding constant 8, drops four bits, saturates to 24 bits and registers
+the result. Summing all four products in one cycle was too slow at the slow corner, and so was a
+multiply right after the error subtract, its saturation and the hold mux, which is why the first
+stage only registers. We multiply after the start rather than at the hand-over, so one
+multiplier per rail serves fresh and held samples alike and a replaced sample costs nothing.
 
-History headroom
-~~~~~~~~~~~~~~~~
+The multiplier makes two passes, one operand per cycle. The pass started in ``s`` takes
+``last_gain_r``, or the sample's own gain at the first start of a soft start, so it differs from
+the sample's own gain only at a change. It gives ``f[n]`` in ``s + 3``, in time for the ``b0``
+issue at ``I``, which is never before ``s + 3``. The pass started in ``s + 1`` loads only the
+sample's own gain and keeps the error register of the first pass. It therefore scales the update's
+own sample even when the next sample is handed over into the hold in ``s + 1``, and gives ``e'[n]``
+in ``s + 4``, in time for the ``b1`` issue at ``I + 2``, at least ``s + 5``. Two 24-bit result
+registers keep them apart. ``output_error_r`` holds ``f[n]`` for ``b0`` and for the sign of the
+freeze, and ``history_error_r`` holds ``e'[n]`` for ``b1`` and for the history shift at the ``a1``
+issue. Without a change of gain both passes use the same gain and give the same value.
 
-After a change of gain the history may go below ``DMIN`` by the headroom ``H``. Each rail keeps
-the following registers for it, all written at an update start and cleared in every cycle the rail
-does not accept samples.
+History freeze and rescale
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-===============  ====  ==============================================================
-Register         Bits  Contents
-===============  ====  ==============================================================
-``last_gain_r``  16    gain of the last update that started
-``window_r``     4     outputs of the window still to come after the present one
-``headroom_r``   15    ``H`` of the present output, 0 to 16384 duty LSB
-``floor_r``      32    ``(DMIN - H) << 14`` of the present output, signed
-``history_r``    32    ``y[n]``, the output as it enters the history
-===============  ====  ==============================================================
+Two rules of the interface specification (Compensator arithmetic) act on the history. In run an
+output that lies beyond a duty limit in the direction of its error is frozen, and at a change of
+gain the history is rescaled to the new gain. Both fit into the schedule above, so every latency
+and bound stays as it is, and neither touches the MAC slots, so rail isolation and the bank rule
+are unchanged. Each rail keeps the following registers for them. All are cleared in every cycle
+the rail does not accept samples, and the clear takes priority over every write of an update in
+flight, so an abandoned update leaves neither a last gain nor a duty average behind.
 
-A start opens a window when its sample's gain differs from ``last_gain_r``, except for the first
-start after the rail begins to accept samples, which ``first_r`` marks as it does for the preset.
-A replaced sample never starts, so it opens nothing. The floor is formed in the start cycle and
-registered with the sample, so the clamp stage compares the output with ``floor_r`` in parallel
-with the compare against ``DMAX`` and is no deeper than before. Two differences are formed side by
-side in 18 bits, with ``DMIN`` zero-extended: ``DMIN - 16384`` for a new window, and ``DMIN``
-minus the headroom kept without one (16384 inside a window, otherwise ``max(H - 1024, 0)``, both
-from registers). The gain compare then only selects one, so the start path grows by a 2:1 mux. The
-18-bit difference shifted by 14 fills the 32 bits exactly, down to ``-2^28``.
+=====================  ====  ================================================================
+Register               Bits  Contents
+=====================  ====  ================================================================
+``last_gain_r``        16    gain of the last update that started
+``last_count_r``       4     ``N'`` of the last update that started
+``count_before_r``     4     ``N'`` of the update before the present one
+``change_r``           1     the present update is at a change of gain
+``ratio_r``            16    ``r`` of the present update
+``level_r``            32    ``R`` of the present update
+``average_r``          26    duty average ``A``
+``frozen_r``           1     the present output is frozen
+``history_r``          32    ``y[n]`` as it enters the history, rescaled in place
+``error1_r``           24    ``e'[n-1]``
+``error2_r``           24    ``e'[n-2]``
+``y1_r``, ``y2_r``     32    ``y[n-1]`` and ``y[n-2]``
+=====================  ====  ================================================================
 
-The clamp stage clamps the output twice, side by side. ``y_r`` is clamped at ``DMIN`` and
-``DMAX`` as it always was and feeds only the boost add and the duty clamp. ``history_r`` is
-clamped at ``floor_r`` and ``DMAX`` and feeds the ``a1`` operand and the history shift. Because the
-floor is never above ``DMIN``, ``max(y[n], DMIN << 14)`` is the clamp at ``DMIN`` of the same
-output, so the duty is the one it would be without a headroom. Taking it from the parallel clamp
-keeps a second ``max`` out of the duty path and every latency unchanged. With crossed limits both
-clamps give ``DMAX << 14``.
+A start is at a change when its sample's ``N'`` differs from ``last_count_r``. This is the same
+as a different gain, because ``G`` differs for every ``N'``, and a 4-bit compare is shorter than a
+16-bit one. The first start after the rail begins to accept samples, which ``first_r`` marks as
+it does for the preset, is never a change, and it loads ``last_gain_r`` and ``last_count_r`` like
+any other start. A replaced sample never starts, so it changes nothing. ``change_r`` is registered
+in the start cycle ``s``, and ``ratio_r`` in ``s + 1`` from the constant table, indexed by
+``count_before_r`` and the sample's ``N'``. Each rail has its own copy of the gain and ratio
+tables, combinational and with no port shared with the other rail.
 
-For example, a fast add from one to five driving phases changes the gain from 49152 to 9830. The
-next start opens a window with ``window_r = 15`` and ``H = 16384``, and the 15 outputs after it
-keep that headroom. ``H`` is then 15360, 14336 and so on, and 0 from the 32nd output of the
-window on. With ``DMIN = 0`` the floor of the first 16 outputs is ``-2^28``, while every traced
-duty stays at or above 0.
+The level comes from the preset multiplier (see `Soft-start preset`_), which runs at every start.
+The first start of a soft start gives it ``v`` and every other start ``max(T - D, 0)``, both with
+the ``VIN_GAIN`` latched with the sample. ``level_r`` takes the product, shifted right by 12 and
+then left by 14, in ``s + 5``, or ``average_r`` shifted left by 4 when the sample's ``VIN_GAIN`` is
+0. ``average_r`` takes every duty of the rail as ``A + (((d << 10) - A) >>> 8)`` in two stages from
+the duty register, which holds the duty from ``I + 9``. The next update starts in ``I + 13`` at the
+earliest, so ``level_r`` always sees the average after the duty before.
+
+The freeze is decided in ``I + 7``, the cycle in which the history stage already compares ``u``
+with both limits for the clamp. It needs in addition only the sign of ``f[n]`` in
+``output_error_r`` and the soft-start bit of the sample. In that cycle ``partial_r`` still holds
+``p[n]``, because the ``b1`` product that starts the next partial sum arrives in ``I + 8``, so
+``history_r`` takes ``partial_r`` for a frozen output. Otherwise it takes ``output_r``, or the
+clamped value for a soft-start sample and for crossed limits. ``y_r`` keeps the clamp at ``DMIN``
+and ``DMAX`` and feeds only the boost add and the duty clamp, so the duty path is the one it always
+was. With ``frozen_r`` set, ``partial_r`` starts from 0 in ``I + 8`` instead of taking the ``b1``
+product, and the shift at the ``a1`` issue writes 0 into ``error1_r``. The ``b1`` product was
+formed from ``e'[n]``, and a frozen output enters the history with an error of 0, whose product is
+0.
+
+The rescale has a multiplier of the rail's own that takes one operand per cycle. The operand is
+registered in the cycle it is taken, and four stages follow. The first forms ``y - R`` in 33 bits,
+or passes an error as it is. The second multiplies it by the two bytes of ``r``, 33 by 8 bits each,
+and adds the rounding constant to the low product. The third adds the two products and ``R << 12``
+and shifts by 12, and the fourth saturates to 32 bits for an output or 24 bits for an error and
+writes the value back into the register it came from. A ``Y0`` that stands in the history is
+written into ``y1_r`` or ``y2_r`` and its preset tag is cleared. Because ``R`` is added and the
+value saturated inside the pipeline, every history register is loaded from a flop stage and feeds
+the MAC operand mux with no arithmetic in between. The rescaled values stay in the history, so
+later outputs read them too, and the shift at the ``a1`` issue moves the rescaled ``y[n]``.
+
+====================  =========  =================  =========================================
+Operand               Taken      Written back       Read by
+====================  =========  =================  =========================================
+``e'[n-1]``           ``s + 1``  end of ``s + 5``   ``b2`` in ``I + 4``, ``s + 7`` or later
+``e'[n-2]``           ``s + 2``  end of ``s + 6``   ``b3`` in ``I + 6``, ``s + 9`` or later
+``y[n-1]`` or ``Y0``  ``s + 5``  end of ``s + 9``   ``a2`` in ``I + 8``, ``s + 11`` or later
+``y[n-2]`` or ``Y0``  ``s + 6``  end of ``s + 10``  ``a3`` in ``I + 10``, ``s + 13`` or later
+``y[n]``              ``I + 7``  end of ``I + 11``  ``a1`` in ``I + 12``
+====================  =========  =================  =========================================
+
+The output operands wait for ``level_r``, which the four-stage preset multiplier gives in
+``s + 5``, and still have one or two cycles to spare. ``y[n]`` is the tight one. It is only
+known in ``I + 7``, so it is taken into the operand register in the cycle ``history_r`` is
+written, and it is written back at the end of ``I + 11``, the last cycle before ``a1`` issues. A
+held sample starts at ``I + 13`` of the update before at the earliest, so the multiplier never
+serves two updates at once.
+
+For example, a fast add from one to four driving phases changes the gain from 49152 to 12288.
+Take rail 1 and a sample handed over in cycle 100, which starts at once. ``change_r`` is set at
+the end of cycle 100, and ``ratio_r`` takes ``r(1, 4) = 1024`` in 101. The first pass of the error
+multiplier (gain 49152) gives ``f[n]`` for the ``b0`` issue in 103, and the second (gain 12288)
+gives ``e'[n]`` in 104 for the ``b1`` issue in 105. The rescale takes ``e'[n-1]`` in 101 and
+``e'[n-2]`` in 102 and writes them back at the end of 105 and 106, before ``b2`` in 107 and ``b3``
+in 109. ``level_r`` takes ``R`` in 105, and ``y[n-1]`` and ``y[n-2]``, taken in 105 and 106, are
+back at the end of 109 and 110 for ``a2`` in 111 and ``a3`` in 113. ``y[n]`` is taken in 110 and
+written back at the end of 114 for ``a1`` in 115. The duty is traced in 114 as without a change.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
@@ -454,19 +523,24 @@ Soft-start preset
 
 A ``first_r`` flag is set in every cycle the rail does not accept samples and cleared by the next
 update start, so ``preset_start`` marks the first sample of a soft start. That sample never waits
-in the hold, so ``v`` comes straight from ``i_vsample``. The package function ``preset_gain``
-turns an illegal ``VIN_GAIN`` into 0 before it is registered. The product has its own small
-multiplier, built like the error normalization. Starting from the start cycle ``s``, the operands,
-four 12 by 4 bit partial products, two pair sums, the last sum with its shift, and the clamp to
+in the hold, so ``v`` comes straight from ``i_vsample``. The package function ``preset_gain`` turns
+an illegal ``VIN_GAIN`` into 0 before it is latched with the sample. The product has its own small
+multiplier, built like the error normalization, which runs at every update start and forms the
+level of a rescale at every start but the first (see `History freeze and rescale`_). It takes its
+operands from the sample latched at the start, so it begins in ``s + 1``. The operands, four 12 by
+4 bit partial products, two pair sums, the last sum with its shift, and the clamp to
 ``Y0 = d0 << 14`` are registered one per cycle, and ``partial_r`` is loaded with ``Y0`` in
-``s + 5``.
+``s + 6``.
 
 The earliest ``b0`` product of that update is added to ``partial_r`` at the end of ``s + 9``, so
-``Y0`` is there three cycles early and the MAC schedule does not change. The history registers are
-not written with ``Y0``. Two tags, ``y1_preset_r`` and ``y2_preset_r``, are set at
+``Y0`` is there two cycles early and the MAC schedule does not change. The preset does not write
+``Y0`` into the history registers. Two tags, ``y1_preset_r`` and ``y2_preset_r``, are set at
 ``preset_start`` and shift with the history, and while a tag is set the ``a2`` or ``a3`` operand
 mux selects ``y0_r``. The first ``a2`` issue is at least at ``s + 11``, long after ``y0_r`` is
-valid. With ``VIN_GAIN = 0`` and ``DMIN = 0`` every preset path selects 0, so the duties are
+valid. At a change of gain on output 1, ``y2_preset_r`` is set, so the rescale multiplier takes
+``y0_r`` in place of ``y[n-2]``, writes the result into ``y2_r`` and clears the tag, and ``a3``
+issues the rescaled value. ``average_r`` is loaded with ``d0 << 10`` in ``s + 5``, together with
+``y0_r``. With ``VIN_GAIN = 0`` and ``DMIN = 0`` every preset path selects 0, so the duties are
 exactly those of a zero-history start.
 
 Phase management

@@ -24,8 +24,13 @@ the error history rescaled three ways (all four terms at one gain, a level at th
 deviations at their own gains, increments each at its own gain), a history floor below ``DMIN``
 for good, a headroom below ``DMIN`` that opens after a change of gain, and a bounded headroom after
 any excursion below ``DMIN``. The fifth was kept, with the closing ramp and the other fixes its
-review asked for, and the rows answer for it. The closed-loop figures marked as a reviewer's come
-from that reviewer's own averaged plant, the others from the project's testbench.
+review asked for. An eighth round replaced that headroom after a fast add at a load step still
+went below UV and a load release on two phases went into OV. Two reviewers worked through the
+changed rule (a history that freezes while the output is beyond a limit in the direction of its
+error, and a rescale of the history at a change of gain) before its RTL and added cases F1 to
+F10. The N rows now say how the kept rule answers them. The closed-loop figures marked as a
+reviewer's come from that reviewer's own averaged plant and coefficient set, the others from the
+project's testbench.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
 fixes are part of the interface specification.
 
@@ -613,9 +618,10 @@ target, and medium where it corrupts a measurement or a record.
        history clamp at ``DMIN = 0`` keeps only the rising half, and the output reaches 1.27 V and
        trips OV in three runs of six.
      - high
-     - After a change of ``G(Nd)`` the history may sit up to 16384 below ``DMIN`` for 16 outputs,
-       and the headroom falls by 1024 per output after that. The traced duty keeps the old clamp.
-     - ``fast_add_one_phase_2m`` (six seeds), ``fast_add_dmin_headroom``, the unit bench
+     - In run the history is no longer clamped. An output beyond ``DMIN`` or ``DMAX`` whose error
+       points further out is frozen (see F rows), and a change of gain rescales the history, so
+       the step of ``e'`` that the filter answered is gone. The traced duty keeps the clamp.
+     - ``fast_add_one_phase_2m`` (six seeds), ``fast_add_dmin``, the unit bench
    * - N2
      - All four error terms of an output at one gain from a raw history: a single deviant sample in
        the window when ``Nd`` changes leaves a permanent step, because its terms no longer cancel
@@ -637,10 +643,10 @@ target, and medium where it corrupts a measurement or a record.
        load step then overshoots by 180 to 330 mV (a reviewer's), where the unchanged
        normalization answers the step of ``e'`` and stays inside 150 mV.
      - high
-     - Not adopted. The normalization is unchanged. A fast add to twelve phases right after a
-       large step still dips below UV in the project's plant under every rule tried, listed as
-       known failures.
-     - ``fast_add_load_step``, ``shed_then_step_fast_add``
+     - The kept rule rescales the output history about the no-load duty ``R`` as well as the
+       error history, so the proportional response is scaled to the new gain with the rest of
+       the state. A fast add to twelve phases right after a large step stays inside the window.
+     - ``fast_add_load_step``, ``shed_then_step_fast_add``, ``load_step_as_shed_ends``
    * - N5
      - The rescaling versions needed the gain of the previous sample for the terms of the next
        partial sum, and the SciPy reference did not round ``e'`` as the model does for ``N`` of 5,
@@ -653,38 +659,41 @@ target, and medium where it corrupts a measurement or a record.
        stretch above target, so the next load step finds no duty (a UV after a slew down at light
        load, and soft starts from above target that did not settle, on a copy).
      - high
-     - The headroom opens only after a change of gain and is back at 0 within 32 outputs.
+     - A frozen output enters the history as its partial sum with an error of 0, so a stretch above
+       target at ``DMIN`` holds the history still instead of winding it. Soft start keeps the clamp.
      - ``slew_down_light_load_no_ov``, ``prebias_above_target``, ``prebias_above_ov``
    * - N7
      - With the history below ``DMIN`` the boost, added to ``y >>> 14``, is swallowed.
      - high
-     - The traced duty is formed from ``max(y, DMIN << 14)``, which is the duty of the old clamp.
+     - The traced duty is formed from the output clamped to ``DMIN`` and ``DMAX``, whatever the
+       history holds.
      - ``droop_and_boost``, the unit bench
    * - N8
      - A floor that follows the history up after the window holds a windup for as long as the
        output stays above target.
      - high
-     - The headroom falls by 1024 per output after the window, whatever the history does.
+     - No floor is kept. A frozen history holds still, and an unfrozen one follows the filter.
      - model self-checks, the unit bench
    * - N9
      - The first output after a start or a restart could open a window from a gain left over from
        the run before.
      - medium
-     - The first output after the rail begins to accept samples opens nothing, and the gain,
-       window and headroom are cleared whenever the rail does not accept samples.
+     - The first output after the rail begins to accept samples is never a change of gain, and the
+       last gain and the duty average are cleared whenever the rail does not accept samples.
      - ``hiccup_restart_recovers``, model self-checks
    * - N10
      - A ``DUTY_LIMIT`` commit or crossed limits inside a window left the floor undefined or below
        a raised ``DMIN``.
      - medium
-     - The headroom is a depth below the ``DMIN`` latched with each sample, and crossed limits hold
-       the history at ``DMAX`` as before.
+     - The limits are latched with each sample, the freeze compares with them, and crossed limits
+       put ``DMAX`` in the history as before.
      - model self-checks, the unit bench
    * - N11
      - ``DMIN - 16384`` formed in 16 bits wraps, and a signed history compared with an unsigned
        ``DMIN`` compares unsigned.
      - medium
-     - The floor is formed and compared as signed 32 bits with ``DMIN`` zero-extended.
+     - The limits are compared with the signed output as signed 32 bits with ``DMIN`` and ``DMAX``
+       zero-extended.
      - RTL assertions, the unit bench
    * - N12
      - ``a1 y`` saturates the 32-bit product for a history above about 0.79 with these sets, inside
@@ -698,8 +707,8 @@ target, and medium where it corrupts a measurement or a record.
        high at light load. A bounded headroom after any excursion below ``DMIN`` re-arms in a
        stretch above target and failed the pre-bias soft starts on a copy.
      - high
-     - Not mended in this revision. Listed as a known issue.
-     - none
+     - Mended. In run an output below ``DMIN`` with a negative error is frozen and cuts nothing.
+     - ``load_release_two_phases``, ``iadc_saturation_load_release``
    * - N14
      - A shed while the output is far above target opens a window whose transient can run deeper
        than 16384 below ``DMIN``, and sheds repeated every 12 to 24 outputs in a release reached
@@ -710,19 +719,99 @@ target, and medium where it corrupts a measurement or a record.
        outputs of the last change or while the error is large, and a history set flat at ``DMIN``
        when the headroom closes.
      - high
-     - Not adopted in this revision, because no test of the project reaches it. Listed as a known
-       issue.
+     - Answered by the kept rule, which has no headroom to run out of and no closing ramp. A shed
+       above target rescales the history about ``R`` and the frozen outputs hold it still.
      - ``iadc_saturation_load_release``, ``shedding_ramp``, ``shed_during_slew``
    * - N15
      - The same cut is mirrored at ``DMAX`` when a change of gain steps ``e'`` up under a large
        positive error, and several statements were open (which sample first carries an added
        phase, ``Nd = 0`` on the first sample, what the SciPy reference checks).
      - low
-     - No headroom above ``DMAX``, which keeps the anti-windup that ``duty_clamp_windup`` checks.
-       The interface specification states that ``Nd`` is latched in the hand-over cycle and that
-       0 counts as 1, and the verification document says that the reference is stepped from the
-       model's history, so it checks one step's arithmetic and clamps.
-     - ``duty_clamp_windup``
+     - The freeze applies at ``DMAX`` as at ``DMIN``, so a long stretch at ``DMAX`` does not wind
+       up. The interface specification states that ``Nd`` is latched in the hand-over cycle and
+       that 0 counts as 1, and the verification document says that the reference is stepped from
+       the model's history, so it checks one step's arithmetic and clamps.
+     - ``duty_clamp_windup``, ``shed_then_step_fast_add``
+   * - F1
+     - The level of the rescale taken from an average of the traced duty falls toward ``DMIN``
+       after a stretch at light load in diode emulation. A fast add from one phase to twelve then
+       scales a history of 7950 to 951 where ``Vout / Vin`` is 4369, and a 120 A step reaches
+       0.577 V (a reviewer's). An average is also not the no-load duty in general, so the drive
+       ``Nd (d - R)`` is not kept.
+     - high
+     - ``R`` is the duty that holds ``T - D`` with no load, ``((T - D) * VIN_GAIN) >> 12``, when
+       ``FEEDFORWARD.VIN_GAIN`` is legal. The average remains only as the level for a rail without
+       a legal ``VIN_GAIN``, which keeps this weakness and is listed as a known issue.
+     - ``fast_add_load_step``, ``shed_then_step_fast_add``, ``load_step_as_shed_ends``, model
+       self-checks
+   * - F2
+     - The first output after the rail begins to accept samples was excluded from a change, yet the
+       plan rescaled a ``Y0`` standing for ``y[n-1]``, which only output 0 has.
+     - medium
+     - Stated that the first output is never a change and sets the last gain. ``Y0`` can stand only
+       for ``y[n-2]`` of output 1 at a change, and is rescaled like any history value.
+     - model self-checks, the unit bench
+   * - F3
+     - A rail that stops accepting samples in the middle of an update or with a sample held could
+       keep the last gain or update the average, so the first output of the next soft start could
+       be a change with ``R = 0``.
+     - medium
+     - The clear wins. The hold and the update in flight are dropped, and neither writes the last
+       gain or the average.
+     - ``short_reset_mid_update``, ``hiccup_restart_recovers``, the unit bench
+   * - F4
+     - The second pass of the error normalization at ``s + 1`` could read the next sample if one
+       is handed over into the freed hold.
+     - medium
+     - Both passes read the error latched with the update's own sample at its start.
+     - ``irq_events`` (a held sample), the unit bench
+   * - F5
+     - The output at a change drives the new driving count with a duty formed at the old gain.
+     - low
+     - Stated as intended. It lasts one sample and the rescaled history takes over from the next.
+     - none
+   * - F6
+     - With ``e'`` in whole codes the rescaled ``y[n]`` and the ``e'[n]`` formed at the new gain
+       disagree by up to half a code per error term. The pole at z = 1 keeps the difference, so a
+       shed from 12 to 11 phases with an error of 5 codes moves the settled duty by 740 LSB, and a
+       load that toggles between two phase levels every 3 samples swings from 0.725 to 0.943 V
+       (a reviewer's).
+     - high
+     - ``e'`` and ``f`` carry 8 fraction bits, ``sat24((e * G + 8) >>> 4)``, and the MAC operand of
+       an error term is ``e' << 8``. The reviewer's toggles then stay within 0.789 to 0.802 V.
+     - model self-checks (the rescaled history against the recursion), ``make test-model``,
+       ``fast_add_load_step`` (sheds and fast adds in turn at 240 A)
+   * - F7
+     - The plan sent the rescaled ``e'[n-1]`` and ``y[n-1]`` only to the products of output
+       ``n``, while output ``n + 1`` reads them again.
+     - medium
+     - Every rescaled value is written back into its history register, and the shift moves the
+       rescaled ``y[n]``.
+     - RTL assertions, the unit bench
+   * - F8
+     - The rescale of ``y[n]`` issues in ``I + 8`` for the ``a1`` issue in ``I + 12``, and an add
+       of ``R`` and a saturation after the multiplier would put arithmetic in front of the MAC
+       operand.
+     - medium
+     - The add of ``R`` and the saturation lie inside the rescale pipeline, and every history
+       register is written from a flop stage.
+     - ``make pnr`` (nvr_comp timing)
+   * - F9
+     - Open statements: the preset duty with the preset off, whether the ``DMAX`` of crossed limits
+       is rescaled, what a held sample latches, and ``f`` and ``e'`` saturating apart at
+       ``r = 49152`` above about 2730 codes of error.
+     - low
+     - Stated in the interface specification: ``d0`` is ``DMIN``, every history value is
+       rescaled, a held sample uses everything latched at its hand-over, and the saturation is a
+       stated limit.
+     - model self-checks
+   * - F10
+     - The exactness of the rescale needs ``a1 + a2 + a3 = 2^20``, which nothing checks when
+       software writes a bank.
+     - low
+     - Stated as a property of a coefficient set. A set without it gets a small step at each
+       change of gain. Every set of the project has it.
+     - ``design_coefficients.py``
 
 Droop-response and power-capping controller
 -------------------------------------------

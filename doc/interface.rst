@@ -203,8 +203,11 @@ slew rate                   unsigned 0.16            codes per cycle
 load line                   unsigned 0.16            codes per current unit
 feedforward gain            unsigned Q4.12           0.16 duty per voltage code, times 4096
 error                       signed 16                codes
+normalized error e', f      signed 16.8              24 bits, codes with eight fraction bits
 coefficient                 signed Q3.20             24 bits
 accumulator, history y      signed Q1.30             32 bits, duty 1.0 is 2^30
+duty average A              unsigned 26              duty times 1024
+gain ratio r                unsigned Q4.12           16 bits, 4096 is a ratio of 1.0
 duty                        unsigned 0.16            ``duty / 65536``
 on-time                     unsigned 11.4            counts with four dither bits, 15 bits
 period P                    unsigned 11              counts of ``i_clk``, 300 to 1500
@@ -242,37 +245,74 @@ release codes, the compensator and the telemetry use ``v``.
 Compensator arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The reference model must reproduce the following bit for bit. ``sat32`` saturates to the signed
-32-bit range, ``>>>`` is an arithmetic shift and ``round20(x) = sat32((x + 2^19) >>> 20)``.
+The reference model must reproduce the following bit for bit. ``sat16``, ``sat24`` and ``sat32``
+saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift and
+``round20(x) = sat32((x + 2^19) >>> 20)``. ``DMIN`` and ``DMAX`` come from ``DUTY_LIMIT``, we write
+``lo = DMIN << 14`` and ``hi = DMAX << 14``, and the limits are crossed when ``DMIN`` is above
+``DMAX``.
 
-1. Error: ``e[n] = sat16(T - D - v[n])``. ``T`` is the integer part of the slewed target and
-   ``D`` the droop, both taken in the cycle the trimmed sample is handed to the compensator
-   (4 cycles after ``i_vadc_valid``) and held with it. A sample handed over 4 or more cycles
-   after ``rail_current_valid`` uses the droop of that current, an earlier one the droop before.
-   The filter sees the normalized error ``e'[n] = sat16((e[n] * G(Nd) + 2048) >>> 12)``, where
-   ``Nd`` is the rail's driving count (its phases in the active or shedding state) in the
-   hand-over cycle, held with the sample, and ``G`` is the table below. ``Nd = 0`` counts as 1.
+1. Error: ``e[n] = sat16(T - D - v[n])``. ``T`` is the integer part of the slewed target and ``D``
+   the droop, both taken in the cycle the trimmed sample is handed to the compensator (4 cycles
+   after ``i_vadc_valid``) and held with it. A sample handed over 4 or more cycles after
+   ``rail_current_valid`` uses the droop of that current, an earlier one the droop before. The
+   filter sees the normalized error ``e'[n] = sat24((e[n] * G(Nd) + 8) >>> 4)``, which has eight
+   fraction bits. ``Nd`` is the rail's driving count (its phases in the active or shedding state)
+   in the hand-over cycle, held with the sample, and ``G`` is the table below. ``Nd = 0`` counts
+   as 1, so ``Nd = 0`` and ``Nd = 1`` have the same gain. Output ``n`` is at a change of gain when
+   ``G(Nd)`` of its sample differs from that of the output before it (the last update that
+   started, a sample replaced in the hold being no output). The first output after the rail begins
+   to accept samples is never at a change, and its gain is the one the next output compares with.
+   At a change the output error is ``f[n] = sat24((e[n] * G_prev + 8) >>> 4)``, with ``G_prev``
+   the gain of the output before, and otherwise ``f[n] = e'[n]``.
 2. Droop: ``D = min((R_LL * max(I_rail, 0)) >> 16, 4095)`` with ``R_LL`` from ``DROOP`` and
    ``I_rail`` the rail current of the most recent boundary (``R_LL`` as it was when that current
    arrived), recomputed by the time
    ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from the first cycle of a soft
    start until the rail current of a boundary after that cycle arrives.
-3. Products: each coefficient ``c`` multiplies a 32-bit operand. Error terms use
-   ``e' << 16`` and output terms use the history value ``y``. A product is
-   ``round20(c * operand)``.
+3. Products: each coefficient ``c`` multiplies a 32-bit operand. Error terms use ``e' << 8``,
+   which for a whole number of codes is the error shifted left by 16, and output terms use the
+   history value ``y``. A product is ``round20(c * operand)``.
 4. Partial sum: ``p[n] = 0`` and then, saturating after every addition, add the products of
    ``b1 e'[n-1]``, ``b2 e'[n-2]``, ``b3 e'[n-3]``, ``a2 y[n-2]``, ``a3 y[n-3]`` and
-   ``a1 y[n-1]`` in that order. The first output of a soft start is the exception, with
-   ``p[0] = Y0`` (see `Soft-start preset`_).
-5. Output: ``u[n] = sat32(p[n] + round20(b0 * (e'[n] << 16)))``.
-6. History: ``y[n] = min(max(u[n], (DMIN - H[n]) << 14), DMAX << 14)``, and ``y[n] = DMAX << 14``
-   when ``DMIN`` is above ``DMAX``, with ``DMIN`` and ``DMAX`` from ``DUTY_LIMIT``. The headroom
-   ``H[n]`` is 0 except after a change of gain (see below), and only ``y[n]`` enters the history.
-7. Boost: with ``BOOST`` enabled and ``|e[n]| > THR``,
+   ``a1 y[n-1]`` in that order, each term as the history holds it after steps 6 and 7. The first
+   output of a soft start is the exception, with ``p[0] = Y0`` (see `Soft-start preset`_).
+5. Output: ``u[n] = sat32(p[n] + round20(b0 * (f[n] << 8)))``. At a change of gain the output
+   is thus formed wholly at the old gain, the one its partial sum was built with.
+6. History: the first of the following rules that applies gives the output ``y[n]`` and the error
+   that enter the history.
+
+   * With crossed limits ``y[n] = hi``, and ``e'[n]`` enters.
+   * For a sample handed over in soft start ``y[n] = min(max(u[n], lo), hi)``, and ``e'[n]``
+     enters.
+   * A sample handed over in run is frozen when ``u[n] < lo`` and ``f[n] < 0``, or ``u[n] > hi``
+     and ``f[n] > 0``. Then ``y[n] = p[n]``, and 0 enters in place of ``e'[n]``.
+   * Otherwise ``y[n] = u[n]`` without a clamp, and ``e'[n]`` enters.
+
+7. Rescale: at a change of gain the history is rescaled after step 6 with the level ``R`` of
+   step 8 and the ratio ``r = r(N'_prev, N'_n)`` from the table below, where ``N' = max(Nd, 1)``
+   and ``N'_prev`` is that of the output before. The history errors ``e'[n-1]`` and ``e'[n-2]``
+   become ``sat24((e' * r + 2048) >>> 12)``. The history outputs ``y[n]``, ``y[n-1]`` and
+   ``y[n-2]`` become ``sat32(R + (((y - R) * r + 2048) >>> 12))``, with ``y - R`` taken in 33 bits
+   and the product exact, so the saturation at the end is the only one. Every history value is
+   rescaled, including a ``Y0`` that stands for one of them (see `Soft-start preset`_) and the
+   ``hi`` that crossed limits enter. The rescaled values replace the old ones, so output
+   ``n + 1`` and later outputs use them too. The error that step 6 entered for output ``n`` is
+   already at the new gain, or 0, and is not rescaled.
+8. Level: when the ``VIN_GAIN`` latched with the sample of output ``n`` is legal (6711 to 29826,
+   see `Soft-start preset`_), ``R = ((max(T - D, 0) * VIN_GAIN) >> 12) << 14`` with the ``T`` and
+   ``D`` of its error. There is no clamp, and the duty before the shift is at most 29818.
+   Otherwise ``R = A << 4``, with ``A`` the duty average after the duty of output ``n - 1``.
+   ``A`` is unsigned 26 bits, a duty times 1024. The first output of a soft start loads it with
+   ``d0 << 10`` (see `Soft-start preset`_), and every traced duty, ``d[0]`` included, then
+   updates it as ``A = A + (((d[n] << 10) - A) >>> 8)``. Whenever the rail does not accept
+   samples, ``A``, the gain of the output before, the hold and any update in flight are cleared.
+9. Boost: with ``BOOST`` enabled and ``|e[n]| > THR``,
    ``b[n] = sign(e[n]) * ((|e[n]| - THR) << SHIFT)``, otherwise 0. Boost uses the raw error.
-8. Duty: ``d[n] = min(max((max(y[n], DMIN << 14) >>> 14) + b[n], DMIN), DMAX)``, the traced
-   value. It is the duty of the same ``u[n]`` with a headroom of 0.
-9. On-time: ``t[n] = (d[n] * P) >> 12``, 15 bits.
+10. Duty: ``d[n] = min(max((c[n] >>> 14) + b[n], DMIN), DMAX)`` with the clamped output
+    ``c[n] = min(max(u[n], lo), hi)``, which is ``hi`` with crossed limits. This is the traced
+    value. It never leaves ``DMIN`` to ``DMAX``, and for a given ``u[n]`` it is the same whatever
+    step 6 puts into the history.
+11. On-time: ``t[n] = (d[n] * P) >> 12``, 15 bits.
 
 The gain ``G(N) = round(4096 * 12 / N)`` is unsigned with 12 fraction bits.
 
@@ -281,39 +321,116 @@ N     1      2      3      4      5     6     7     8     9     10    11    12
 G     49152  24576  16384  12288  9830  8192  7022  6144  5461  4915  4468  4096
 ====  =====  =====  =====  =====  ====  ====  ====  ====  ====  ====  ====  ====
 
+The ratio ``r(N_prev, N_new) = round(4096 * N_prev / N_new)`` lies between 341 and 49152. Rows are
+``N_prev`` and columns ``N_new``, and the diagonal is never used.
+
+==  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+\   1      2      3      4      5      6      7      8      9      10     11     12
+==  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+1   4096   2048   1365   1024   819    683    585    512    455    410    372    341
+2   8192   4096   2731   2048   1638   1365   1170   1024   910    819    745    683
+3   12288  6144   4096   3072   2458   2048   1755   1536   1365   1229   1117   1024
+4   16384  8192   5461   4096   3277   2731   2341   2048   1820   1638   1489   1365
+5   20480  10240  6827   5120   4096   3413   2926   2560   2276   2048   1862   1707
+6   24576  12288  8192   6144   4915   4096   3511   3072   2731   2458   2234   2048
+7   28672  14336  9557   7168   5734   4779   4096   3584   3186   2867   2607   2389
+8   32768  16384  10923  8192   6554   5461   4681   4096   3641   3277   2979   2731
+9   36864  18432  12288  9216   7373   6144   5266   4608   4096   3686   3351   3072
+10  40960  20480  13653  10240  8192   6827   5851   5120   4551   4096   3724   3413
+11  45056  22528  15019  11264  9011   7509   6437   5632   5006   4506   4096   3755
+12  49152  24576  16384  12288  9830   8192   7022   6144   5461   4915   4468   4096
+==  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+
 The loop gain from duty to output grows with the number of phases that drive, so we scale the
-error down by the same factor. At ``Nd = 12`` the gain is 1.0 and ``e' = e``, and the coefficients
-of both builds are designed as for a twelve-phase plant. Only the new error terms are scaled and
-the history keeps ``e'`` and ``y``, each error at the gain it was taken with, so a change of ``Nd``
-moves the duty only through the new error terms. At a steady error the filter sees the change as a
-step of ``e'`` and answers it as any error step, so the proportional part of the duty follows the
-new gain. For example, at ``Nd = 1`` an error of 2730 codes gives ``e' = 32760`` and an error of
-2731 saturates at 32767.
+error down by the same factor. At ``Nd = 12`` the gain is 1.0 and ``e'`` is ``e`` with a zero
+fraction, and the coefficients of both builds are designed as for a twelve-phase plant. The
+rounding of the scaled error is at most 1/512 of a code. For example, at ``Nd = 5`` an error of
+7 codes gives ``e' = (7 * 9830 + 8) >>> 4 = 4301``, which is 16.80 codes.
 
-The answer to such a step first pulls the output down and then, by about as much, back up, and a
-clamp of the history at ``DMIN`` would keep only the second half. The history therefore gets a
-headroom below ``DMIN`` after every change of gain. Output ``n`` opens a window when ``G(Nd)`` of
-its sample differs from that of the output before it (the last update that started, a sample
-replaced in the hold being no output), except for the first output after the rail begins to
-accept samples. Nd = 0 and Nd = 1 have the same gain. The window covers that output and the 15
-after it, and a change inside it opens a new one. In a window ``H[n] = 16384``, and after it the
-headroom falls by 1024 per output, ``H[n] = max(H[n-1] - 1024, 0)``, so the history may sit at
-most a quarter of full duty below ``DMIN`` for 16 outputs and is back at ``DMIN`` within 16 more.
-The traced duty never leaves ``DMIN`` to ``DMAX``, and outputs with ``H[n] = 0`` clamp as without
-a headroom, although a history that sat below ``DMIN`` makes the outputs after it differ from a
-run without one. The headroom and the window are cleared whenever the rail does not accept
-samples. For example, one phase carries 40 A at 2 MHz with the samples 13 to 41 codes low, and a
-fast add brings in four phases. The answer to the step takes ``u`` below 0 for a few outputs, so
-with ``DMIN = 0`` the traced duty reads 0 there while the history keeps the negative values, and
-the outputs after it come back to the duty that holds the load. With a clamp of the history at 0
-the same run traced 11476, 5412, 0, 1141 and then rose to 27882 (42.5%) and into OV.
+The normalized error saturates only at one or two driving phases, at ``Nd = 1`` beyond 2730 codes
+of error and at ``Nd = 2`` below -5461 codes. For example, at ``Nd = 1`` an error of 2730 codes
+gives ``e' = 8386560`` (32760 codes), and one of 2731 saturates at 8388607. A positive error that
+large needs a target above 1.365 V. Where the error is that large, ``f[n]`` and ``e'[n]`` of a
+change to or from such a count saturate differently (from twelve phases to one, with
+``r = 49152``, ``f[n]`` is exact and ``e'[n]`` is not), so the output at the change and the
+history it leaves no longer agree. This is a limit of the design.
 
-The limits ``DMIN`` and ``DMAX``, the boost settings and ``Nd`` are latched with the sample
-together with ``T`` and ``D``. An update still in flight when the rail leaves soft start or run, or protection
-leaves normal, is abandoned and produces no duty, and the on-time is 0 from the next cycle. A
-duty due in the first cycle in which the rail no longer accepts samples is still traced.
+When ``Nd`` changes, we rescale the history so that the filter carries on as if the new gain had
+always been in use. The recursion is linear, so an error history scaled by ``r`` together with an
+output history scaled by ``r`` about a level ``R`` still satisfies it when ``a1 + a2 + a3 = 2^20``
+(a pole at z = 1). The next partial sum then becomes ``R + r (p - R)`` within rounding, the filter
+sees no step of ``e'`` to answer, and the rail's drive (``Nd`` times the duty above ``R``) is the
+same before and after the change. Every coefficient set of the project has this sum. It is a
+property of the sets, which the controller does not check, and with a set that lacks it every
+change of gain leaves a small step. We carry the eight fraction bits in ``e'`` because with whole
+codes the rescaled history and the new error could differ by up to half a code per term. The pole
+at z = 1 keeps such a difference, so a load that makes the rail shed and add a phase every few
+samples would walk the duty.
 
-The filter is ``u = b0 e'[n] + b1 e'[n-1] + b2 e'[n-2] + b3 e'[n-3] + a1 y[n-1] + a2 y[n-2] + a3 y[n-3]``.
+``R`` is the duty that holds ``T - D`` with no load, the preset formula with ``T - D`` in place of
+``v``. The duty that holds a load on ``Nd`` phases lies above it by the drop across each phase,
+and that drop scales with the current per phase, so a rescale about ``R`` moves the history to
+where the new count carries the same load. We do not take ``R`` from the duty the rail has had,
+because at light load with pulse skipping the duty falls well below ``Vout / Vin``. Without a
+legal ``VIN_GAIN`` the controller has no input voltage, and ``R`` falls back to the average of
+the traced duty, which follows with a time constant of 256 outputs. At a steady load that level
+lies above the no-load duty by the drop at that load, and after a stretch at light load it lies
+below, so a rail without a legal ``VIN_GAIN`` comes through a change of gain less cleanly.
+
+The output at a change is formed with ``f[n]``, because its partial sum was built at the old gain.
+Its duty is therefore the one the old count would need, and for that one sample it drives the new
+count. This is intended. It lasts one sample, and from the next output on the rescaled history
+takes over.
+
+For example, one phase carries 40 A at 2 MHz with the samples 30 to 41 codes low, and a fast add
+brings in four phases. ``VIN_GAIN`` is 11185 for 12 V and ``T - D`` is 1600 codes, so
+``R = (1600 * 11185) >> 12 = 4369`` duty LSB (0.8 V over 12 V), shifted left by 14. At
+``G = 49152`` the history holds ``e'[n-2] = 92160`` and ``e'[n-1] = 110592`` (360 and 432 codes).
+The sample of the change is 41 codes low with ``Nd = 4``, so output ``n`` is formed with
+``f[n] = 125952`` (492 codes) while ``e'[n] = 31488`` (123 codes) enters the history. The ratio
+is ``r(1, 4) = 1024``, and the two older errors become 23040 and 27648 (90 and 108 codes), the
+values four phases would have given. Say the history outputs are the duties 5300, 5200 and 5100
+(``y[n]`` to ``y[n-2]``, each shifted left by 14), which lie 931, 831 and 731 above ``R``. They
+become 4601.75, 4576.75 and 4551.75, so each of the four phases carries 232.75, 207.75 and 182.75
+above ``R``, a quarter of what the single phase carried. The outputs after the add go on from
+there, with no error step for the filter to answer.
+
+At a duty limit the history must neither wind up nor be cut. A clamp breaks the recursion,
+because the part of the filter's answer that it cut is missing while the part that follows is
+not, and the poles near 1 integrate the difference. In run we therefore freeze an output that
+lies beyond a limit in the direction of its error. It enters the history as its partial sum with
+an error of 0, which is exactly the history of a filter whose input was 0 at that sample, so the
+history holds still until the error turns. An output beyond a limit whose error points back
+inside enters unclamped, so the history can lie below ``DMIN`` or above ``DMAX`` for a while. The
+traced duty always comes from the clamped output.
+
+For example, two phases carry 60 A with ``DMIN = 0`` and a ``b0`` of 4231252, and the load is
+released. A few samples later one reads 1660 against a target of 1600 with droop off, so
+``e = -60`` and ``f = e' = -92160`` (-360 codes) at ``G = 24576``. The ``b0`` product is
+-95203170 (about -5811 duty LSB), and with, say, ``p[n] = 4600 << 14 = 75366400`` the output is
+``u[n] = -19836770``, below ``lo`` with a negative error. The output is frozen, so the traced duty
+is 0 with boost off, ``y[n] = 75366400`` and an error of 0 enter the history, and the next partial
+sum is the one a zero error would have left. Until the error turns, the duty follows only the
+``b0`` term of each new sample and the history stays near the level that held the load. A clamp at
+0 would have kept only the part of the answer above 0, and the poles would then have carried the
+history up while the output was still high.
+
+Soft start keeps the clamp. A start from above the target with the preset off would otherwise
+sit at duty 0 above the target, because a frozen history never moves while the error is negative.
+A rescale in soft start can still leave the history outside ``DMIN`` to ``DMAX``, and the next
+soft-start output clamps again as usual. With crossed limits the history takes ``hi`` and the
+traced duty is ``DMAX``.
+
+The limits ``DMIN`` and ``DMAX``, the boost settings, ``Nd``, ``VIN_GAIN`` (the active
+``FEEDFORWARD`` field in the hand-over cycle) and whether the rail is in soft start are latched
+with the sample together with ``T`` and ``D``. A held sample uses all of them as they were at its
+hand-over. A ``DUTY_LIMIT`` commit therefore acts from the first sample handed over once it is
+active, and it does not move a history that already lies outside the new limits. An update still
+in flight when the rail leaves soft start or run, or protection leaves normal, is abandoned and
+produces no duty, and the on-time is 0 from the next cycle. A duty due in the first cycle in which
+the rail no longer accepts samples is still traced.
+
+With ``e'`` in codes, the filter is ``u = b0 e'[n] + b1 e'[n-1] + b2 e'[n-2] + b3 e'[n-3] + a1 y[n-1] + a2 y[n-2] + a3 y[n-3]``.
 For SciPy this is ``b = [b0, b1, b2, b3]`` and ``a = [1, -a1, -a2, -a3]``.
 
 All seven coefficients of one output come from the same bank, the bank that was active when
@@ -337,35 +454,39 @@ active ``FEEDFORWARD`` field in cycle ``h`` (0 when it lies outside 6711 to 2982
 ``d0 = min(max((v * VIN_GAIN) >> 12, DMIN), DMAX)`` and ``Y0 = d0 << 14``.
 
 * Output 0 has the partial sum ``p[0] = Y0`` and no a-terms, so
-  ``u[0] = sat32(Y0 + round20(b0 * (e'[0] << 16)))``, and steps 6 to 9 follow as usual. The
+  ``u[0] = sat32(Y0 + round20(b0 * (e'[0] << 8)))``, and steps 6 to 11 follow as usual. The
   model takes ``p[0] = Y0`` as it stands, because the three rounded a-products can add up to one
   LSB less.
 * The history starts as ``y[-1] = y[-2] = y[-3] = Y0`` with ``e'[-1] = e'[-2] = e'[-3] = 0``.
   Output 1 therefore adds the products of ``a2 Y0`` and ``a3 Y0`` (the products of the zero errors
   are 0), output 2 adds that of ``a3 Y0``, and from output 3 on every history term is a computed
-  output.
+  output. ``Y0`` in the history is rescaled like any history value, so a change of gain at
+  output 1 rescales the ``Y0`` that stands for ``y[-1]``, and output 2 adds the product of ``a3``
+  and the rescaled value.
+* Output 0 loads the duty average with ``A = d0 << 10`` (step 8).
 
-``VIN_GAIN = 0`` turns the preset off, and then ``d0 = DMIN``. With ``VIN_GAIN = 0`` and
+``VIN_GAIN = 0`` turns the preset off, and then ``d0 = DMIN`` (``DMAX`` with crossed limits). With ``VIN_GAIN = 0`` and
 ``DMIN = 0`` the partial sum and the history start at zero, so the first output is
-``round20(b0 * (e'[0] << 16))`` after saturation and clamps. With ``DMIN`` above 0 the history
-starts at ``DMIN``, which holds an integrating filter at ``DMIN`` when the error is zero.
+``round20(b0 * (e'[0] << 8))`` after saturation and the soft-start clamp. With ``DMIN`` above 0
+the history and the average start at ``DMIN``, which holds an integrating filter at ``DMIN`` when
+the error is zero.
 
 Software writes ``VIN_GAIN = round(134217.728 / Vin)``, with ``Vin`` the power stages' input
 voltage in volts, so that ``(v * VIN_GAIN) >> 12`` is ``v * 0.5 mV / Vin`` as a 0.16 duty. The
 legal values are 6711 to 29826, an input of 20 V down to 4.5 V. Any other value acts as 0 for the
-preset and for the low side (see `Soft-start release`_) and still reads back as written, so a
-value written in volts (12, say) leaves the start exactly as with the preset off. The
-controller does not sense ``Vin``, so the setting is open loop and must be within 10% of the
-stage input voltage. A setting that is too high can trip OV. One that is too low pulls a
+preset, for the level of a rescale (step 8) and for the low side (see `Soft-start release`_) and
+still reads back as written, so a value written in volts (12, say) leaves the start exactly as
+with the preset off. The controller does not sense ``Vin``, so the setting is open loop and must
+be within 10% of the stage input voltage. A setting that is too high can trip OV. One that is too low pulls a
 pre-charge down during soft start, where UV is masked, and nothing detects it.
 
 For example, at 12 V ``VIN_GAIN = 11185``. A first sample of 1440 (0.72 V) gives ``(1440 * 11185) >> 12 = 3932``,
 so with ``DMIN = 0`` and the reset ``DMAX`` we get ``d0 = 3932`` and ``Y0 = 64421888``, and with
 ``e[0] = 0`` and boost off the first traced duty is 3932.
 
-Each rail forms ``v * VIN_GAIN`` in a multiplier of its own, outside the shared MAC, so a soft
-start never moves the other rail's slot and the first duty keeps the latency given in
-`Duty trace`_.
+Each rail forms ``v * VIN_GAIN``, and ``(T - D) * VIN_GAIN`` for the level at every later update,
+in a multiplier of its own, outside the shared MAC, so a soft start never moves the other rail's
+slot and the first duty keeps the latency given in `Duty trace`_.
 
 The preset uses the ``VIN_GAIN`` active in cycle ``h``. A commit is seen in the cycle after its
 boundary, so a commit whose boundary is in cycle ``h - 1`` or earlier is used, and one whose
@@ -967,11 +1088,20 @@ fast add and ``PHASE_MAX`` shed in one update                                   
 fast add during a hold-off                                                               the hold-off restarts
 first soft-start sample and commit of ``VTARGET``                                        ``T`` is loaded, the steps after it go to the new
                                                                                          target
-first soft-start sample and commit of ``FEEDFORWARD``                                    the preset uses the ``VIN_GAIN`` active in the
+sample hand-over and commit of ``FEEDFORWARD``                                           the sample takes the ``VIN_GAIN`` active in its
                                                                                          hand-over cycle, so a commit whose boundary is that
-                                                                                         cycle acts at the next soft start
+                                                                                         cycle acts from the next sample (for the preset, at
+                                                                                         the next soft start)
 sample hand-over and a change of the driving count in one cycle                          the sample takes the count of that cycle, a phase that
                                                                                          becomes active at the edge ending it is not counted
+change of gain and a frozen output on one sample                                         the output is frozen first and its history then
+                                                                                         rescaled, so ``p[n]`` is rescaled and 0 enters as
+                                                                                         ``e'[n]``
+``DUTY_LIMIT`` commit while the history lies outside the new limits                      the history is kept, and each sample uses the limits
+                                                                                         latched with it
+end of acceptance and an update in flight                                                the clear wins, so the update writes neither the gain
+                                                                                         of the output before nor ``A``, even when its duty is
+                                                                                         still traced in the first cycle without acceptance
 period start decided in the cycle the soft-start condition ends                          the period is normal
 OV and another rail fault in one cycle                                                   crowbar, both logged
 two rails faulting in one cycle                                                          both logged, rail 0 first
