@@ -41,6 +41,7 @@ SKIP = 4
 # Number formats
 COEF_FRAC = 20
 COEF_W = 24
+# One code of error is 1 << 16 in the MAC operand, e' having 8 fraction bits and entering as e' << 8
 ERR_SHIFT = 16
 Y_FRAC = 30
 B_SCALE = 2.0 ** (Y_FRAC + COEF_FRAC - ERR_SHIFT)
@@ -222,18 +223,16 @@ def frequency_margins(b_int, a_int, period, samples, phases, gain):
     return crossover, pm, gm
 
 
-# A clamp rewrites the filter history, and with it the integrator, so one wrong sample that
-# reaches DMIN or DMAX at one driving phase can leave the duty thousands of counts off its
-# operating point and the rail in OV.
-def kick_headroom(b_int, a_int):
-    """Largest one-sample error in codes at N = 1 whose response stays inside the clamps."""
-    impulse = np.zeros(200)
-    impulse[0] = normalization(1) / 4096.0
-    response = signal.lfilter(b_int / B_SCALE * 65536, np.concatenate(([1.0], -a_int / A_SCALE)), impulse)
+# In run an output beyond DMIN or DMAX in the direction of its error is frozen, and the history
+# takes that sample as a zero input. Only the kicked output has an error, so the rest of the
+# response is never frozen or cut and only the duty clips. A larger kick is dropped from the
+# history instead of being answered.
+def kick_range(b_int):
+    """Largest one-sample error in codes at N = 1, of either sign, whose output stays inside
+    DMIN to DMAX at the operating point, so that it is not frozen."""
+    per_code = b_int[0] / B_SCALE * 65536 * normalization(1) / 4096.0
     duty = VOUT / VIN * 65536
-    up = (DUTY_MAX - duty) / max(np.max(response), 1e-9)
-    down = (duty - DUTY_MIN) / max(-np.min(response), 1e-9)
-    return min(up, down)
+    return min(DUTY_MAX - duty, duty - DUTY_MIN) / per_code
 
 
 PLANT_STEPS = {}
@@ -388,7 +387,8 @@ def round20(value):
 
 
 class Compensator:
-    """Compensator arithmetic of the interface specification, with the error normalization."""
+    """Compensator arithmetic of the interface specification in run, with the error normalization.
+    The driving count does not change, so the history is never rescaled."""
 
     def __init__(self, b_int, a_int, duty):
         self.b = [int(v) for v in b_int]
@@ -397,22 +397,27 @@ class Compensator:
         self.outputs = [duty << 14] * 3
 
     def step(self, error, phases):
-        scaled = sat((error * normalization(phases) + 2048) >> 12, 16)
+        scaled = sat((error * normalization(phases) + 8) >> 4, 24)
         partial = 0
         for coef, operand in (
-            (self.b[1], self.errors[0] << 16),
-            (self.b[2], self.errors[1] << 16),
-            (self.b[3], self.errors[2] << 16),
+            (self.b[1], self.errors[0] << 8),
+            (self.b[2], self.errors[1] << 8),
+            (self.b[3], self.errors[2] << 8),
             (self.a[1], self.outputs[1]),
             (self.a[2], self.outputs[2]),
             (self.a[0], self.outputs[0]),
         ):
             partial = sat(partial + round20(coef * operand), 32)
-        output = sat(partial + round20(self.b[0] * (scaled << 16)), 32)
-        output = min(max(output, DUTY_MIN << 14), DUTY_MAX << 14)
-        self.errors = [scaled] + self.errors[:2]
-        self.outputs = [output] + self.outputs[:2]
-        return min(max(output >> 14, DUTY_MIN), DUTY_MAX)
+        output = sat(partial + round20(self.b[0] * (scaled << 8)), 32)
+        low = DUTY_MIN << 14
+        high = DUTY_MAX << 14
+        if (output < low and scaled < 0) or (output > high and scaled > 0):
+            self.errors = [0] + self.errors[:2]
+            self.outputs = [partial] + self.outputs[:2]
+        else:
+            self.errors = [scaled] + self.errors[:2]
+            self.outputs = [output] + self.outputs[:2]
+        return min(max(output, low), high) >> 14
 
 
 def closed_loop(b_int, a_int, samples, frequency, phases, load, start_code=TARGET_CODE, slew=0):
@@ -665,12 +670,12 @@ def print_summary(title, rows):
         f"{'set':18} {'S':>2} {'fsw':5} {'fc kHz':>9} {'PM deg':>8} {'GM dB':>8} {'misses':>6} "
         f"{'kick codes':>10}"
     )
-    for name, samples, frequency, results, headroom in rows:
+    for name, samples, frequency, results, kick in rows:
         pm, gm, low, high = worst(results)
         misses = sum(not r.passes() for r in results)
         print(
             f"{name:18} {samples:2d} {frequency:5} {low / 1e3:4.0f}-{high / 1e3:<4.0f} {figure(pm):>8} "
-            f"{figure(gm):>8} {misses:6d} {figure(headroom, 0):>10}"
+            f"{figure(gm):>8} {misses:6d} {figure(kick, 0):>10}"
         )
     print()
 
@@ -703,7 +708,7 @@ def main():
         results = analyse(b_int, a_int, samples, frequency, steps=True)
         print_margins(f"{name}, error normalized", samples, frequency, results)
         failed |= not all(r.passes() for r in results)
-        rows.append((name, samples, frequency, results, kick_headroom(b_int, a_int)))
+        rows.append((name, samples, frequency, results, kick_range(b_int)))
         texts[name + ".txt"] = set_file(samples, frequency, b_int, a_int, results)
         if args.compare:
             plain = analyse(b_int, a_int, samples, frequency, normalized=False, delay=False)

@@ -12,74 +12,119 @@ from scipy import signal
 sys.dont_write_bytecode = True
 
 from case_file import read_case
-from nvr_model import GAIN_ONE, MAX_PHASES, CompConfig, CompensatorRail, gain_of, preset_duty, sat
+from nvr_model import (AVERAGE_FRAC, GAIN_ONE, MAX_PHASES, VIN_GAIN_FRAC, CompConfig, CompensatorRail, gain_of,
+                       legal_gain, preset_duty, ratio_of, sat)
 
 TOLERANCE = 2.0**-12
+ERROR_TOLERANCE = 0.5
 PRESET_GAIN = 11185
 # A leaky set takes 1% of 2^20 off a1, so the a-coefficients sum to 0.99
 LEAK = 10486
-ERROR_SCALE = 2.0**-14
+# e' counts 1/256 of a code, and an error term is b (e' << 8) in Q1.30
+ERROR_LSB = 256
+ERROR_SCALE = 2.0**-22
+ERROR_MIN = -2.0**23
+ERROR_MAX = 2.0**23 - 1
 COEF_SCALE = 2.0**-20
 Y_SCALE = 2.0**-30
+DUTY_SCALE = 2.0**-16
+Y_MIN = -2.0
+Y_MAX = 2.0 - Y_SCALE
 
-# Headroom below DMIN after a change of gain, in duty units
-WINDOW_OUTPUTS = 16
-WINDOW_HEADROOM = 0.25
-RAMP_STEP = 1.0 / 64
+# Outputs of a preset start handed over in soft start
+SOFT_OUTPUTS = 50
 
-# Driving counts and how many samples each lasts, so windows open, restart and run out
+# Driving counts and how many samples each lasts, so the gain changes up and down, with Nd 0 after 1
 CHANGING = ((1, 40), (4, 10), (12, 35), (2, 5), (2, 20), (6, 50), (0, 20), (1, 30), (3, 25), (8, 3), (5, 60))
 FLOOR = 0x0800
 
 
-def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, headroom=0.0):
+def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, before=None, soft_start=False):
     """One sample of lfilter from the fixed-point state, with the same nonlinearities in floating point.
 
     The new error is scaled by G(N) / 4096 without rounding, the history holds the fixed-point
-    normalized errors, and boost works on the raw error as in the design. The first output of a
-    preset start begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead. Returns the history and the duty.
+    normalized errors, and boost works on the raw error as in the design. At a change from the
+    count before, the output takes the error at the old gain. The first output of a preset start
+    begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead. Returns y[n] as it enters the history,
+    before any rescale (1.0 is full duty), the other history where a freeze is decided within the
+    tolerance of a limit (else None), and the duty.
     """
     b = np.array(coefs[:4], dtype=float) * COEF_SCALE * ERROR_SCALE
     a = np.concatenate(([1.0], -np.array(coefs[4:], dtype=float) * COEF_SCALE))
+    x_past = np.array(errors, dtype=float)
+    y_past = np.array(outputs, dtype=float) * Y_SCALE
     if preset is None:
-        x_past = np.array(errors, dtype=float)
-        y_past = np.array(outputs, dtype=float) * Y_SCALE
         state = signal.lfiltic(b, a, y_past, x_past)
     else:
         start = preset * Y_SCALE
         a2, a3 = coefs[5] * COEF_SCALE, coefs[6] * COEF_SCALE
         state = np.array([start, (a2 + a3) * start, a3 * start])
-    scaled = float(np.clip(error * gain_of(count) / GAIN_ONE, -32768.0, 32767.0))
-    u, _ = signal.lfilter(b, a, [scaled], zi=state)
-    u = float(np.clip(u[0], -2.0, 2.0 - Y_SCALE))
-    dmin = cfg.dmin / 65536.0
-    dmax = cfg.dmax / 65536.0
-    history = dmax if dmin > dmax else min(max(u, dmin - headroom), dmax)
+    partial = float(signal.lfilter(b, a, [0.0], zi=state)[0][0])
+
+    # The partial sum saturates after every addition. Where a step leaves the range we add the
+    # products in the design's order, because the zero-input response of lfilter knows no range.
+    if preset is None:
+        terms = [b[1] * x_past[0], b[2] * x_past[1], b[3] * x_past[2], -a[2] * y_past[1], -a[3] * y_past[2],
+                 -a[1] * y_past[0]]
+        total = 0.0
+        saturated = False
+        for term in terms:
+            total += min(max(term, Y_MIN), Y_MAX)
+            saturated |= not Y_MIN <= term <= Y_MAX or not Y_MIN <= total <= Y_MAX
+            total = min(max(total, Y_MIN), Y_MAX)
+        if saturated:
+            partial = total
+
+    changed = before is not None and gain_of(before) != gain_of(count)
+    scaled = float(np.clip(error * gain_of(count) * ERROR_LSB / GAIN_ONE, ERROR_MIN, ERROR_MAX))
+    output_error = scaled
+    if changed:
+        output_error = float(np.clip(error * gain_of(before) * ERROR_LSB / GAIN_ONE, ERROR_MIN, ERROR_MAX))
+    u = min(max(partial + b[0] * output_error, Y_MIN), Y_MAX)
+
+    # History: crossed limits, the soft-start clamp, a freeze beyond a limit, or u as it is
+    dmin = cfg.dmin * DUTY_SCALE
+    dmax = cfg.dmax * DUTY_SCALE
+    frozen = (u < dmin and output_error < 0) or (u > dmax and output_error > 0)
+    if dmin > dmax:
+        history = dmax
+    elif soft_start:
+        history = min(max(u, dmin), dmax)
+    elif frozen:
+        history = partial
+    else:
+        history = u
+
+    # Rounding may decide a freeze either way within the tolerance of the limit in the direction
+    # of the error, so there the other history is a reference too
+    other = None
+    near = (output_error < 0 and abs(u - dmin) <= TOLERANCE) or (output_error > 0 and abs(u - dmax) <= TOLERANCE)
+    if near and dmin <= dmax and not soft_start:
+        other = u if frozen else partial
+
     boost = 0.0
     if cfg.boost_enable and abs(error) > cfg.boost_threshold:
-        boost = np.sign(error) * (abs(error) - cfg.boost_threshold) * 2.0**cfg.boost_shift / 65536.0
-    return history, min(max(max(history, dmin) + boost, dmin), dmax)
+        boost = np.sign(error) * (abs(error) - cfg.boost_threshold) * 2.0**cfg.boost_shift * DUTY_SCALE
+    duty = min(max(min(max(u, dmin), dmax) + boost, dmin), dmax)
+    return history, other, duty
 
 
-class Headroom:
-    """Window and ramp after every change of the normalization gain."""
-
-    def __init__(self):
-        self.gain = None
-        self.left = 0
-        self.value = 0.0
-
-    def next(self, count):
-        gain = gain_of(count)
-        if self.gain is not None and gain != self.gain:
-            self.left = WINDOW_OUTPUTS
-        self.gain = gain
-        if self.left:
-            self.left -= 1
-            self.value = WINDOW_HEADROOM
-        else:
-            self.value = max(self.value - RAMP_STEP, 0.0)
-        return self.value
+def float_rescale(errors, outputs, history, before, count, setpoint, vin_gain, average):
+    """The history after y[n] has entered, scaled by r / 4096 at a change of gain about the no-load
+    duty of T - D, or about the duty average while VIN_GAIN is not legal. Takes the fixed-point
+    history from before the output and y[n], and returns the three outputs (1.0 is full duty) and
+    the two older errors (in LSB of e')."""
+    outputs = np.array([history] + list(outputs[:2]), dtype=float) * Y_SCALE
+    errors = np.array(errors[:2], dtype=float)
+    if before is None or gain_of(before) == gain_of(count):
+        return outputs, errors
+    ratio = ratio_of(before, count) / GAIN_ONE
+    if legal_gain(vin_gain):
+        level = max(setpoint, 0) * vin_gain * 2.0**-VIN_GAIN_FRAC * DUTY_SCALE
+    else:
+        level = average * 2.0**-AVERAGE_FRAC * DUTY_SCALE
+    return (np.clip(level + (outputs - level) * ratio, Y_MIN, Y_MAX),
+            np.clip(errors * ratio, ERROR_MIN, ERROR_MAX))
 
 
 def count_schedule(count, length):
@@ -115,11 +160,14 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
     for sample, text in case.actions:
         actions.setdefault(sample, []).append(text)
     comp = CompensatorRail()
-    headroom = Headroom()
     bank = regs["BANK"]
     counts = count_schedule(count, len(case.raw))
     fixed = []
     reference = []
+    frozen = 0
+    near = 0
+    either = 0
+    vin_gain = gain or 0
     for number, (raw, target) in enumerate(zip(case.raw, case.target)):
         for text in actions.get(number, []):
             fields = text.split()
@@ -137,12 +185,29 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
         if gain is not None and number == 0:
             comp.preset(preset_duty(raw, gain, cfg))
             start = comp.preset_sum
-        expected = float_step(coefs, comp.errors, comp.outputs, error, cfg, counts[number], start,
-                              headroom.next(counts[number]))
-        result = comp.step(error, coefs, cfg, counts[number])
-        fixed.append((result.history * Y_SCALE, result.duty / 65536.0))
-        reference.append(expected)
-    return np.array(fixed), np.array(reference)
+        soft_start = gain is not None and number < SOFT_OUTPUTS
+        before = (list(comp.errors), list(comp.outputs), comp.last_count, comp.average)
+        history, other, duty = float_step(coefs, comp.errors, comp.outputs, error, cfg, counts[number], start,
+                                          before[2], soft_start)
+        result = comp.step(error, coefs, cfg, counts[number], soft_start, target, vin_gain)
+        outputs, errors = float_rescale(before[0], before[1], result.history, before[2], counts[number], target,
+                                        vin_gain, before[3])
+        frozen += result.frozen
+        if other is not None:
+            near += 1
+            if abs(other - result.history * Y_SCALE) < abs(history - result.history * Y_SCALE):
+                history = other
+                either += 1
+        fixed.append((result.duty * DUTY_SCALE, result.history * Y_SCALE, np.array(result.next_outputs) * Y_SCALE,
+                       np.array(result.next_errors[1:], dtype=float)))
+        reference.append((duty, history, outputs, errors))
+    return fixed, reference, frozen, near, either
+
+
+def deviations(fixed, reference):
+    """Largest deviation of the duty, y[n], the rescaled history outputs and errors, per output."""
+    return np.array([[np.max(np.abs(np.subtract(mine, theirs))) for mine, theirs in zip(row, other)]
+                     for row, other in zip(fixed, reference)])
 
 
 def main():
@@ -163,28 +228,39 @@ def main():
     # and with DMIN raised. Duties and histories are both held to the bound.
     starts = [(None, ""), (PRESET_GAIN, ""), (PRESET_GAIN, "leaky"), (PRESET_GAIN, "no a3"), (PRESET_GAIN, "floor")]
     below_total = 0
+    frozen_total = 0
+    near_total = 0
+    either_total = 0
+    limits = np.array([TOLERANCE, TOLERANCE, TOLERANCE, ERROR_TOLERANCE])
     for path in paths:
         case = read_case(path)
         for gain, kind in starts:
             label = (", preset" if gain else "") + (f", {kind}" if kind else "")
             for count in counts:
-                fixed, reference = replay(case, count, gain, kind)
-                if not len(fixed):
+                fixed, reference, frozen, near, either = replay(case, count, gain, kind)
+                if not fixed:
                     failed += 1
                     continue
-                deviation = np.abs(fixed - reference)
+                deviation = deviations(fixed, reference)
                 worst = np.argmax(deviation, axis=0)
-                bad = np.count_nonzero(deviation > TOLERANCE, axis=0)
-                passed += 2 * len(deviation) - int(bad.sum())
+                bad = np.count_nonzero(deviation > limits, axis=0)
+                passed += 4 * len(deviation) - int(bad.sum())
                 failed += int(bad.sum())
-                dmin = (FLOOR if kind == "floor" else case.regs["DUTY_LIMIT"] & 0xFFFF) / 65536.0
-                below = int(np.count_nonzero(fixed[:, 0] < dmin))
+                dmin = (FLOOR if kind == "floor" else case.regs["DUTY_LIMIT"] & 0xFFFF) * DUTY_SCALE
+                below = sum(1 for row in fixed if row[1] < dmin)
                 below_total += below
-                print(f"{case.name} N={count}{label}: {len(fixed)} outputs, first {fixed[0, 1] * 65536:.0f}, "
-                      f"{below} below DMIN, largest deviation {deviation[:, 1].max() * 4096:.4f} x 2^-12 (duty, "
-                      f"sample {worst[1]}) and {deviation[:, 0].max() * 4096:.4f} x 2^-12 (history, sample "
-                      f"{worst[0]}), {int(bad.sum())} outside")
-    print(f"{below_total} histories below DMIN")
+                frozen_total += frozen
+                near_total += near
+                either_total += either
+                print(f"{case.name} N={count}{label}: {len(fixed)} outputs, first {fixed[0][0] / DUTY_SCALE:.0f}, "
+                      f"{below} below DMIN, {frozen} frozen, {near} decided at a limit ({either} the other way), "
+                      f"largest deviation {deviation[:, 0].max() * 4096:.4f} x 2^-12 (duty, sample {worst[0]}), "
+                      f"{deviation[:, 1].max() * 4096:.4f} x 2^-12 (history, sample {worst[1]}), "
+                      f"{deviation[:, 2].max() * 4096:.4f} x 2^-12 (rescaled outputs, sample {worst[2]}) and "
+                      f"{deviation[:, 3].max():.4f} LSB of e' (rescaled errors, sample {worst[3]}), "
+                      f"{int(bad.sum())} outside")
+    print(f"{below_total} histories below DMIN, {frozen_total} frozen outputs, {near_total} freezes decided within "
+          f"the tolerance of a limit, {either_total} of them the other way in fixed point")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -13,7 +13,8 @@ VCODE_MAX = 4095
 RAIL_CUR_W = 20
 COEF_W = 24
 NUM_COEFS = 7
-ERR_SHIFT = 16
+NORM_W = 24
+ERR_SHIFT = 8
 DUTY_SHIFT = 14
 VIN_GAIN_FRAC = 12
 
@@ -36,10 +37,10 @@ DROOP_SETTLE = 4
 GAIN_TABLE = (49152, 24576, 16384, 12288, 9830, 8192, 7022, 6144, 5461, 4915, 4468, 4096)
 GAIN_ONE = 4096
 
-# History headroom below DMIN after a change of gain
-HEADROOM = 16384
-HEADROOM_WINDOW = 16
-HEADROOM_STEP = 1024
+# Duty average A, a duty times 1024 with a time constant of 256 outputs, and its level A << 4
+AVERAGE_FRAC = 10
+AVERAGE_SHIFT = 8
+LEVEL_SHIFT = 4
 
 # Current path
 ICODE_MAX = 1023
@@ -202,8 +203,23 @@ def gain_of(count):
 
 
 def normalize(error, count):
-    """Error scaled by the driving count, e' = sat16((e * G(N) + 2048) >>> 12)."""
-    return sat((error * gain_of(count) + 2048) >> 12, 16)
+    """Error scaled by the driving count with 8 fraction bits, e' = sat24((e * G(N) + 8) >>> 4)."""
+    return sat((error * gain_of(count) + 8) >> 4, NORM_W)
+
+
+def ratio_of(before, count):
+    """r = round(4096 * N'_before / N'), with N' = max(N, 1)."""
+    before = min(max(before, 1), MAX_PHASES)
+    count = min(max(count, 1), MAX_PHASES)
+    return (2 * GAIN_ONE * before + count) // (2 * count)
+
+
+def rescale_error(value, ratio):
+    return sat((value * ratio + 2048) >> 12, NORM_W)
+
+
+def rescale_output(value, level, ratio):
+    return sat(level + (((value - level) * ratio + 2048) >> 12), 32)
 
 
 def current_average(valley, peak, zero, gain):
@@ -221,6 +237,13 @@ def legal_gain(field):
 def preset_duty(value, field, cfg):
     """d0 = min(max((v * VIN_GAIN) >> 12, DMIN), DMAX)"""
     return min(max((value * legal_gain(field)) >> VIN_GAIN_FRAC, cfg.dmin), cfg.dmax)
+
+
+def rescale_level(setpoint, field, average):
+    """R = ((max(T - D, 0) * VIN_GAIN) >> 12) << 14, or A << 4 while VIN_GAIN is not legal."""
+    if legal_gain(field):
+        return ((max(setpoint, 0) * field) >> VIN_GAIN_FRAC) << DUTY_SHIFT
+    return average << LEVEL_SHIFT
 
 
 def strobe_mask(strb):
@@ -258,15 +281,24 @@ class CompConfig:
 
 @dataclass
 class CompResult:
+    """One output. history is y[n] as it enters, before a rescale, and next_errors and
+    next_outputs are the history that the next output reads."""
+
     error: int
     normalized: int
+    output_error: int
     partial: int
     output: int
     history: int
     boost: int
     duty: int
     ontime: int
-    headroom: int = 0
+    changed: bool = False
+    frozen: bool = False
+    ratio: int = GAIN_ONE
+    level: int = 0
+    next_errors: tuple = ()
+    next_outputs: tuple = ()
 
 
 class CompensatorRail:
@@ -279,32 +311,30 @@ class CompensatorRail:
         self.errors = [0, 0, 0]
         self.outputs = [0, 0, 0]
         self.preset_sum = None
-        self.last_gain = None
-        self.window = 0
-        self.headroom = 0
+        self.last_count = None
+        self.average = 0
 
     def copy(self):
         other = CompensatorRail()
         other.errors = list(self.errors)
         other.outputs = list(self.outputs)
         other.preset_sum = self.preset_sum
-        other.last_gain = self.last_gain
-        other.window = self.window
-        other.headroom = self.headroom
+        other.last_count = self.last_count
+        other.average = self.average
         return other
 
     def key(self):
         """Everything that decides later outputs, for telling candidate states apart."""
-        return (tuple(self.errors), tuple(self.outputs), self.preset_sum, self.last_gain, self.window,
-                self.headroom)
+        return (tuple(self.errors), tuple(self.outputs), self.preset_sum, self.last_count, self.average)
 
     def preset(self, duty):
-        """Soft-start preset: the next output's partial sum is Y0 itself, and every y of the history
-        is Y0 with the errors at 0."""
+        """Soft-start preset: the next output's partial sum is Y0 itself, every y of the history
+        is Y0 with the errors at 0, and the duty average starts at d0."""
         start = duty << DUTY_SHIFT
         self.errors = [0, 0, 0]
         self.outputs = [start, start, start]
         self.preset_sum = start
+        self.average = duty << AVERAGE_FRAC
 
     def partial(self, coefs):
         b0, b1, b2, b3, a1, a2, a3 = coefs
@@ -322,48 +352,62 @@ class CompensatorRail:
             total = sat(total + round20(coef * operand), 32)
         return total
 
-    def advance_headroom(self, count):
-        """H of the next output. The first output after a clear has no gain before it."""
-        gain = gain_of(count)
-        if self.last_gain is not None and gain != self.last_gain:
-            self.window = HEADROOM_WINDOW
-        self.last_gain = gain
-        if self.window:
-            self.window -= 1
-            self.headroom = HEADROOM
-        else:
-            self.headroom = max(self.headroom - HEADROOM_STEP, 0)
-        return self.headroom
-
-    def step(self, error, coefs, cfg, count=MAX_PHASES):
-        """Run one sample with the seven coefficients of its output, normalized by the active count."""
+    def step(self, error, coefs, cfg, count=MAX_PHASES, soft_start=False, setpoint=0, vin_gain=0):
+        """Run one sample with the seven coefficients of its output and what was latched with it:
+        the driving count, whether it was handed over in soft start, T - D and VIN_GAIN."""
         error = sat(error, 16)
+        count = min(max(count, 1), MAX_PHASES)
         scaled = normalize(error, count)
-        headroom = self.advance_headroom(count)
+
+        # Change of gain, against the last update that started
+        changed = self.last_count is not None and gain_of(count) != gain_of(self.last_count)
+        output_error = normalize(error, self.last_count) if changed else scaled
+
         # The three rounded a-products of Y0 can sum to Y0 - 1, so output 0 takes Y0 as it is
         if self.preset_sum is not None:
             partial = self.preset_sum
             self.preset_sum = None
         else:
             partial = self.partial(coefs)
-        output = sat(partial + round20(coefs[0] * (scaled << ERR_SHIFT)), 32)
+        output = sat(partial + round20(coefs[0] * (output_error << ERR_SHIFT)), 32)
+
+        # History
         floor = cfg.dmin << DUTY_SHIFT
         ceiling = cfg.dmax << DUTY_SHIFT
+        frozen = False
         if cfg.dmin > cfg.dmax:
             history = ceiling
+        elif soft_start:
+            history = min(max(output, floor), ceiling)
+        elif (output < floor and output_error < 0) or (output > ceiling and output_error > 0):
+            frozen = True
+            history = partial
         else:
-            history = min(max(output, (cfg.dmin - headroom) << DUTY_SHIFT), ceiling)
+            history = output
 
         boost = 0
         if cfg.boost_enable and abs(error) > cfg.boost_threshold:
             boost = (abs(error) - cfg.boost_threshold) << cfg.boost_shift
             boost = boost if error > 0 else -boost
-        duty = min(max((max(history, floor) >> DUTY_SHIFT) + boost, cfg.dmin), cfg.dmax)
+        clamped = min(max(output, floor), ceiling)
+        duty = min(max((clamped >> DUTY_SHIFT) + boost, cfg.dmin), cfg.dmax)
 
-        self.errors = [scaled] + self.errors[:2]
+        self.errors = [0 if frozen else scaled] + self.errors[:2]
         self.outputs = [history] + self.outputs[:2]
-        return CompResult(error, scaled, partial, output, history, boost, duty, ontime_of(duty, cfg.period),
-                          headroom)
+
+        # Rescale, with A after the duty of the output before
+        ratio = GAIN_ONE
+        level = rescale_level(setpoint, vin_gain, self.average)
+        if changed:
+            ratio = ratio_of(self.last_count, count)
+            self.errors[1:] = [rescale_error(value, ratio) for value in self.errors[1:]]
+            self.outputs = [rescale_output(value, level, ratio) for value in self.outputs]
+
+        self.average += ((duty << AVERAGE_FRAC) - self.average) >> AVERAGE_SHIFT
+        self.last_count = count
+        return CompResult(error, scaled, output_error, partial, output, history, boost, duty,
+                          ontime_of(duty, cfg.period), changed, frozen, ratio, level, tuple(self.errors),
+                          tuple(self.outputs))
 
 
 def slew_step(target, committed, rate, steps=1):
@@ -412,10 +456,12 @@ class Sample:
     banks: list
     config: CompConfig
     traced_at: int = 0
-    gain: int = None
+    vin_gain: int = 0
+    first: bool = False
     replaced: bool = False
     optional: bool = False
     ends_swap: bool = False
+    soft_start: bool = False
 
 
 class Timeline:
@@ -1422,9 +1468,8 @@ class TraceModel:
         traced_at = start + (TRACE_OWN_SLOT if own else TRACE_OTHER_SLOT)
 
         sample = Sample(strobe, cycle, start, value, target, droops, counts, rail.next_banks,
-                        rail.cfg_at(cycle), traced_at)
-        if first:
-            sample.gain = rail.commits_before(cycle)["FEEDFORWARD"] & 0xFFFF
+                        rail.cfg_at(cycle), traced_at, rail.commits_before(cycle)["FEEDFORWARD"] & 0xFFFF, first,
+                        soft_start=rail.state == RAIL_SOFT_START)
         rail.held = sample if start > cycle else None
         rail.pending.append(sample)
         rail.next_banks = [rail.bank_at(start)]
@@ -1529,9 +1574,10 @@ class TraceModel:
                     for count in sample.counts:
                         error = sat(sample.target - droop - sample.value, 16)
                         trial = comp.copy()
-                        if sample.gain is not None:
-                            trial.preset(preset_duty(sample.value, sample.gain, sample.config))
-                        result = trial.step(error, rail.coef[bank], sample.config, count)
+                        if sample.first:
+                            trial.preset(preset_duty(sample.value, sample.vin_gain, sample.config))
+                        result = trial.step(error, rail.coef[bank], sample.config, count, sample.soft_start,
+                                            sample.target - droop, sample.vin_gain)
                         candidates.append((result, trial))
         match = [c for c in candidates if c[0].duty == value]
         if match:
@@ -1542,7 +1588,8 @@ class TraceModel:
             match = candidates[:1]
             check.ok(False, f"D @{cycle} rail {index}: duty {value}, expected {result.duty} "
                      f"(sample {sample.value} at {sample.entry}, T {sample.target}, D {sample.droops}, "
-                     f"N {sample.counts}, e {result.error}, bank {sample.banks}, u {result.output})")
+                     f"N {sample.counts}, e {result.error}, f {result.output_error}, bank {sample.banks}, "
+                     f"u {result.output}{', soft start' if sample.soft_start else ''})")
         states = {}
         for _, state in match:
             states.setdefault(state.key(), state)

@@ -1,14 +1,15 @@
 #!/usr/bin/env python3
 """Self-tests of the reference model."""
 
+import math
+import random
 import sys
+from fractions import Fraction
 
 sys.dont_write_bytecode = True
 
 from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, Sample, TraceModel, normalize, ontime_of,
                        preset_duty, round20, sat, trim_voltage)
-
-HEADROOM_RAMP = [16384 - 1024 * k for k in range(1, 17)]
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -35,7 +36,7 @@ def test_arithmetic():
 
 
 def test_first_output():
-    # First output after soft start is round20(b0 * (e << 16)) after the clamps
+    # First output after soft start is round20(b0 * (e' << 8)) after the clamps, e' being e << 8 at N = 12
     coefs = [3293554, -3231763, -3293264, 3232053, 2508210, -1935801, 476167]
     cfg = CompConfig(dmin=0, dmax=0x4000, period=600)
     rail = CompensatorRail()
@@ -59,11 +60,14 @@ def test_clamps_and_boost():
     cfg = CompConfig(dmin=0x0400, dmax=0x2000, period=600)
     rail = CompensatorRail()
     for _ in range(20):
-        result = rail.step(4000, coefs, cfg)
-    expect(result.history == 0x2000 << 14, "history held at DMAX")
+        result = rail.step(4000, coefs, cfg, soft_start=True)
+    expect(result.history == 0x2000 << 14, "soft-start history held at DMAX")
     expect(result.duty == 0x2000, "duty at DMAX")
-    result = rail.step(-4000, coefs, cfg)
+    result = rail.step(-4000, coefs, cfg, soft_start=True)
     expect(result.history == 0x0400 << 14, "history leaves the clamp at once")
+    for _ in range(20):
+        result = rail.step(4000, coefs, cfg)
+    expect(result.frozen and rail.outputs == [0x0400 << 14] * 3 and result.duty == 0x2000, "run history frozen")
 
     boost = CompConfig(dmin=0, dmax=0xE000, boost_enable=1, boost_threshold=20, boost_shift=4, period=600)
     rail = CompensatorRail()
@@ -132,7 +136,7 @@ def synthetic_trace(corrupt=None, gain=0, expected_gain=None):
         lines.append(f"E {strobe + 4} 0 {raw} {target}")
         if number == 0:
             rail.preset(preset_duty(raw, gain if expected_gain is None else expected_gain, cfg))
-        result = rail.step(target - raw, COEFS, cfg, 4)
+        result = rail.step(target - raw, COEFS, cfg, 4, number == 0)
         duty = result.duty
         if number == corrupt:
             duty ^= 1
@@ -203,7 +207,7 @@ def test_preset():
     expect(second.partial == partial, "output 1 partial sum")
     third = rail.step(2, coefs, cfg)
     partial = 0
-    for coef, operand in ((coefs[1], second.normalized << 16), (coefs[5], first.history), (coefs[6], 64421888),
+    for coef, operand in ((coefs[1], -4 << 16), (coefs[5], first.history), (coefs[6], 64421888),
                           (coefs[4], second.history)):
         partial = sat(partial + round20(coef * operand), 32)
     expect(third.partial == partial, "output 2 reads Y0 for y[-1]")
@@ -237,6 +241,19 @@ def test_preset():
     for message in check.messages:
         print(f"FAIL preset replay: {message}")
     expect(check.failed == 0, "preset trace passes")
+
+    # Every sample carries VIN_GAIN for the rescale, not only the first
+    model = TraceModel(1, 4)
+    latched = []
+    traced = model.duty
+
+    def record(cycle, index, value):
+        latched.append(model.rails[index].pending[0].vin_gain)
+        traced(cycle, index, value)
+
+    model.duty = record
+    model.replay(synthetic_trace(gain=11185))
+    expect(len(latched) == 40 and set(latched) == {11185}, "every sample latches VIN_GAIN")
     check = TraceModel(1, 4).replay(synthetic_trace(gain=11185, expected_gain=0))
     expect(check.failed >= 1, "a soft start without its preset is found")
     check = TraceModel(1, 4).replay(synthetic_trace(gain=0, expected_gain=11185))
@@ -279,7 +296,7 @@ def test_hold():
         lines.append(f"E {cycle} 0 {value} {1590 if cycle == 100 else 1600}")
     for start, (cycle, value) in zip((100, 117, 200, 217), kept):
         target = 1590 if cycle == 100 else 1600
-        duty = rail.step(target - value, COEFS, cfg).duty
+        duty = rail.step(target - value, COEFS, cfg, soft_start=start < 102).duty
         lines.append(f"D {start + 15 - start % 2} 0 {duty}")
     lines.append("R 400 0x15c 0x1 0")
     lines.sort(key=lambda text: int(text.split()[1]))
@@ -515,135 +532,565 @@ def test_filter_states():
     expect(replay(300).failed == 1, "a duty that fits neither is found")
 
 
-def clamped_run(errors, counts, coefs, cfg, start=None):
-    """The filter with its history clamped at DMIN, written out from steps 1 to 8 with H = 0."""
-    history = [0, 0, 0] if start is None else [start << 14] * 3
-    past = [0, 0, 0]
-    preset = None if start is None else start << 14
-    results = []
-    for error, count in zip(errors, counts):
-        scaled = sat((error * GAIN_TABLE[min(max(count, 1), 12) - 1] + 2048) >> 12, 16)
-        if preset is not None:
-            partial, preset = preset, None
+# The rule written out from its text, with exact fractions for every rounding
+
+def spec_round(value):
+    """Nearest integer, halves up."""
+    return math.floor(Fraction(value) + Fraction(1, 2))
+
+
+def spec_gain(count):
+    return spec_round(Fraction(4096 * 12, max(count, 1)))
+
+
+def spec_ratio(before, count):
+    return spec_round(Fraction(4096 * max(before, 1), max(count, 1)))
+
+
+def spec_scale(value, factor, bits=24):
+    return sat(spec_round(Fraction(value * factor, 4096)), bits)
+
+
+def spec_normalize(error, count):
+    """e' in units of 1/256 code, e * G(N) / 4096 rounded to 8 fraction bits."""
+    return sat(spec_round(Fraction(error * spec_gain(count) * 256, 4096)), 24)
+
+
+def spec_level(setpoint, vin_gain, average):
+    if 6711 <= vin_gain <= 29826:
+        return math.floor(Fraction(max(setpoint, 0) * vin_gain, 4096)) * 16384
+    return average * 16
+
+
+def spec_about(value, level, ratio):
+    return sat(level + spec_round(Fraction((value - level) * ratio, 4096)), 32)
+
+
+def spec_product(coef, operand):
+    return sat(spec_round(Fraction(coef * operand, 1 << 20)), 32)
+
+
+def spec_partial(coefs, errors, outputs):
+    b0, b1, b2, b3, a1, a2, a3 = coefs
+    total = 0
+    for coef, operand in ((b1, errors[0] * 256), (b2, errors[1] * 256), (b3, errors[2] * 256),
+                          (a2, outputs[1]), (a3, outputs[2]), (a1, outputs[0])):
+        total = sat(total + spec_product(coef, operand), 32)
+    return total
+
+
+class RuleRail:
+    """Steps 1 to 8 and the rescale, in the order the rule gives them."""
+
+    def __init__(self, start=None):
+        level = 0 if start is None else start * 16384
+        self.errors = [0, 0, 0]
+        self.outputs = [level] * 3
+        self.preset = None if start is None else level
+        self.average = 0 if start is None else start * 1024
+        self.count = None
+
+    def step(self, error, coefs, cfg, count, soft_start, setpoint=0, vin_gain=0):
+        error = sat(error, 16)
+        scaled = spec_normalize(error, count)
+        changed = self.count is not None and spec_gain(count) != spec_gain(self.count)
+        output_error = spec_normalize(error, self.count) if changed else scaled
+        partial = self.preset if self.preset is not None else spec_partial(coefs, self.errors, self.outputs)
+        self.preset = None
+        output = sat(partial + spec_product(coefs[0], output_error * 256), 32)
+        low, high = cfg.dmin * 16384, cfg.dmax * 16384
+        entered = scaled
+        if cfg.dmin > cfg.dmax:
+            history = high
+        elif soft_start:
+            history = min(max(output, low), high)
+        elif output < low and output_error < 0 or output > high and output_error > 0:
+            history, entered = partial, 0
         else:
-            partial = 0
-            for coef, operand in zip((coefs[1], coefs[2], coefs[3], coefs[5], coefs[6], coefs[4]),
-                                     (past[0] << 16, past[1] << 16, past[2] << 16, history[1], history[2],
-                                      history[0])):
-                partial = sat(partial + round20(coef * operand), 32)
-        output = sat(partial + round20(coefs[0] * (scaled << 16)), 32)
-        held = min(max(output, cfg.dmin << 14), cfg.dmax << 14)
-        results.append((output, held, min(max(held >> 14, cfg.dmin), cfg.dmax)))
-        past = [scaled] + past[:2]
-        history = [held] + history[:2]
-    return results
+            history = output
+        boost = 0
+        if cfg.boost_enable and abs(error) > cfg.boost_threshold:
+            boost = (abs(error) - cfg.boost_threshold) * 2**cfg.boost_shift * (1 if error > 0 else -1)
+        clamped = min(max(output, low), high)
+        duty = min(max(math.floor(Fraction(clamped, 16384)) + boost, cfg.dmin), cfg.dmax)
+        errors = [entered] + self.errors[:2]
+        outputs = [history] + self.outputs[:2]
+        if changed:
+            ratio = spec_ratio(self.count, count)
+            errors = [entered] + [spec_scale(value, ratio) for value in errors[1:]]
+            level = spec_level(setpoint, vin_gain, self.average)
+            outputs = [spec_about(value, level, ratio) for value in outputs]
+        self.errors, self.outputs = errors, outputs
+        self.average += math.floor(Fraction(duty * 1024 - self.average, 256))
+        self.count = count
+        return output_error, output, duty
 
 
-def run_rail(errors, counts, coefs, cfg, start=None):
+def run_rail(errors, counts, coefs, cfg, start=None, soft=0):
+    """Outputs of a rail from a preset start, the first soft outputs handed over in soft start."""
     rail = CompensatorRail()
     if start is not None:
         rail.preset(start)
-    return [rail.step(error, coefs, cfg, count) for error, count in zip(errors, counts)]
+    return [rail.step(error, coefs, cfg, count, number < soft)
+            for number, (error, count) in enumerate(zip(errors, counts))]
 
 
-def test_headroom():
+INTEGRATOR = [1 << 20, 0, 0, 0, 1 << 20, 0, 0]
+
+
+def test_gain_change():
     wide = CompConfig(dmin=0, dmax=0xE000, period=600)
-    floor = CompConfig(dmin=0x0800, dmax=0xE000, period=600)
-    swing = [round(900 * ((k * 37) % 11 - 5) / 5) for k in range(120)]
 
-    # One gain throughout is the clamp at DMIN, including Nd 0 against Nd 1
-    for cfg, counts in ((wide, [4] * 120), (floor, [1, 0] * 60), (floor, [12] * 120)):
-        plain = run_rail(swing, counts, COEFS, cfg, 4369)
-        clamped = clamped_run(swing, counts, COEFS, cfg, 4369)
-        expect([(r.output, r.history, r.duty) for r in plain] == clamped, f"one gain matches the clamp, {counts[:2]}")
-        expect(all(r.headroom == 0 for r in plain), f"one gain opens no window, {counts[:2]}")
-        expect(any(r.output < cfg.dmin << 14 for r in plain), f"the swing crosses DMIN, {counts[:2]}")
+    # Every pair of driving counts, Nd 0 as 1, from a history away from R
+    wrong = []
+    rescaled = []
+    for before in range(13):
+        for count in range(13):
+            rail = CompensatorRail()
+            rail.preset(4369)
+            for error in (40, -25, 60):
+                rail.step(error, COEFS, wide, before, True)
+            errors, outputs, level = list(rail.errors), list(rail.outputs), rail.average * 16
+            result = rail.step(0, COEFS, wide, count)
+            change = max(before, 1) != max(count, 1)
+            ratio = spec_ratio(before, count) if change else 4096
+            history = spec_partial(COEFS, errors, outputs)
+            if change:
+                expected_errors = (0, spec_scale(errors[0], ratio), spec_scale(errors[1], ratio))
+                expected_outputs = tuple(spec_about(y, level, ratio) for y in [history] + outputs[:2])
+            else:
+                expected_errors = (0, errors[0], errors[1])
+                expected_outputs = (history, outputs[0], outputs[1])
+            if (result.changed, result.ratio, result.level, result.next_errors, result.next_outputs) != \
+                    (change, ratio, level, expected_errors, expected_outputs):
+                wrong.append((before, count))
+            if change:
+                rescaled.append(result.ratio)
+    expect(not wrong, f"change flag, r and rescale for every pair of counts, wrong {wrong[:4]}")
+    expect(len(rescaled) == 154 and min(rescaled) == 341 and max(rescaled) == 49152,
+           "154 pairs rescale, r from 341 to 49152")
 
-    # Window of 16 outputs, then 16 outputs of ramp
-    zero = [0] * 60
-    headroom = [r.headroom for r in run_rail(zero, [4] * 5 + [1] * 55, COEFS, wide)]
-    expect(headroom == [0] * 5 + [16384] * 16 + HEADROOM_RAMP + [0] * 23, "window of 16, ramp of 16")
-    headroom = [r.headroom for r in run_rail(zero, [4] * 5 + [1, 0] * 27 + [1], COEFS, wide)]
-    expect(headroom == [0] * 5 + [16384] * 16 + HEADROOM_RAMP + [0] * 23, "Nd 0 and 1 do not restart it")
-
-    # A change inside the window or in the ramp opens a new window
-    headroom = [r.headroom for r in run_rail(zero, [4] * 3 + [1] * 5 + [2] * 52, COEFS, wide)]
-    expect(headroom == [0] * 3 + [16384] * 5 + [16384] * 16 + HEADROOM_RAMP + [0] * 20, "change in the window")
-    headroom = [r.headroom for r in run_rail(zero, [4] * 20 + [3] * 40, COEFS, wide)]
-    expect(headroom == [0] * 20 + [16384] * 16 + HEADROOM_RAMP + [0] * 8, "plain change")
-    headroom = [r.headroom for r in run_rail(zero, [12] + [6] * 20 + [3] * 39, COEFS, wide)]
-    expect(headroom == [0] + [16384] * 16 + HEADROOM_RAMP[:4] + [16384] * 16 + HEADROOM_RAMP + [0] * 7,
-           "change in the ramp")
-
-    # The first output after a clear or a preset opens nothing
+    # The first output after a clear or a preset has no gain before it
     rail = CompensatorRail()
     rail.step(0, COEFS, wide, 4)
     rail.clear()
-    expect(rail.step(0, COEFS, wide, 1).headroom == 0, "first output after a clear")
-    expect(rail.step(0, COEFS, wide, 2).headroom == 16384, "second output after a clear")
+    expect(not rail.step(0, COEFS, wide, 1).changed, "first output after a clear")
+    expect(rail.step(0, COEFS, wide, 2).changed, "second output after a clear")
     rail.clear()
     rail.preset(4369)
-    expect(rail.step(0, COEFS, wide, 7).headroom == 0, "first output of a preset start")
+    expect(not rail.step(0, COEFS, wide, 7, True).changed, "first output of a preset start")
+    expect(rail.step(0, COEFS, wide, 7, True).ratio == 4096, "same count, no rescale")
     rail.step(0, COEFS, wide, 2)
     rail.clear()
-    expect(rail.headroom == 0 and rail.window == 0 and rail.last_gain is None, "clear drops the window")
+    expect(rail.last_count is None and rail.average == 0, "clear drops the count and the average")
 
-    # A fast add under a steady error: the history goes below DMIN and the duty stays at DMIN
-    for cfg in (wide, floor):
-        errors = [30] * 4 + [-60] * 12 + [20] * 30
-        counts = [1] * 4 + [4] * 42
-        results = run_rail(errors, counts, COEFS, cfg, 6000)
-        clamped = clamped_run(errors, counts, COEFS, cfg, 6000)
-        floor_y = cfg.dmin << 14
-        below = [n for n, r in enumerate(results) if r.history < floor_y]
-        expect(below and min(below) >= 4 and max(below) < 4 + 32, f"history below DMIN {cfg.dmin} in the window")
-        expect(all(r.history >= (cfg.dmin - r.headroom) << 14 for r in results), f"headroom bound, DMIN {cfg.dmin}")
-        expect(all(r.duty == min(max((min(max(r.output, floor_y), cfg.dmax << 14) >> 14) + r.boost, cfg.dmin),
-                                 cfg.dmax) for r in results), f"duty is the clamp's duty of u, DMIN {cfg.dmin}")
-        expect(all(r.duty >= cfg.dmin for r in results), f"duty never below DMIN {cfg.dmin}")
-        expect([r.duty for r in results[:5]] == [c[2] for c in clamped[:5]],
-               f"same duties up to the dive, DMIN {cfg.dmin}")
-        expect([r.duty for r in results] != [c[2] for c in clamped], f"later duties differ, DMIN {cfg.dmin}")
+    # A change on output 1 rescales y[0] and both copies of Y0, and output 2 reads them
+    rail = CompensatorRail()
+    rail.preset(4369)
+    rail.step(0, COEFS, wide, 4, True)
+    errors, outputs, level = list(rail.errors), list(rail.outputs), rail.average * 16
+    result = rail.step(25, COEFS, wide, 1, True)
+    history = min(max(sat(spec_partial(COEFS, errors, outputs) + spec_product(COEFS[0], spec_normalize(25, 4) * 256),
+                          32), 0), 0xE000 << 14)
+    expected = tuple(spec_about(y, level, 16384) for y in (history, 4369 << 14, 4369 << 14))
+    expect(result.next_outputs == expected, "y[0] and Y0 rescaled on output 1")
+    following = rail.step(0, COEFS, wide, 1, True)
+    expect(following.partial == spec_partial(COEFS, result.next_errors, expected), "output 2 reads the rescaled Y0")
 
-    # Crossed limits hold y at DMAX inside a window
+
+def test_output_error():
+    # b0 of 1.0 alone, so u[n] is f[n] << 8
+    wide = CompConfig(dmin=0, dmax=0xE000, period=600)
+    rail = CompensatorRail()
+    rail.step(0, INTEGRATOR, wide, 4)
+    result = rail.step(100, [1 << 20] + [0] * 6, wide, 1)
+    expect(result.output_error == 300 << 8 and result.normalized == 1200 << 8, "f at the old gain, e' at the new")
+    expect(result.output == 300 << 16 and result.duty == 1200, "b0 takes f")
+    expect(result.next_errors[0] == 1200 << 8, "e' at the new gain enters the history")
+    result = rail.step(100, [1 << 20] + [0] * 6, wide, 1)
+    expect(result.output_error == 1200 << 8 and not result.changed, "f is e' without a change")
+
+    # Fractions of a code reach u. Three codes at Nd 5 after Nd 7 give f = 3 * 7022 / 16 and
+    # e' = 3 * 9830 / 16, rounded to 1317 and 1843 (5.14 and 7.20 codes).
+    rail = CompensatorRail()
+    rail.step(0, INTEGRATOR, wide, 7)
+    result = rail.step(3, [1 << 20] + [0] * 6, wide, 5)
+    expect(result.output_error == 1317 and result.normalized == 1843, "f and e' with 8 fraction bits")
+    expect(result.output == 1317 << 8, "b0 takes f << 8")
+
+    # Both scalings saturate on their own, at 2^23 - 1 and -2^23
+    rail = CompensatorRail()
+    rail.step(0, INTEGRATOR, wide, 2)
+    result = rail.step(3000, [1 << 20] + [0] * 6, wide, 1)
+    expect(result.output_error == 18000 << 8 and result.normalized == (1 << 23) - 1, "e' saturates, f does not")
+    result = rail.step(-1500, [1 << 20] + [0] * 6, wide, 12)
+    expect(result.output_error == -18000 << 8 and result.normalized == -1500 << 8, "f at Nd 1 after the change to 12")
+    rail = CompensatorRail()
+    rail.step(0, INTEGRATOR, wide, 12)
+    result = rail.step(-2800, [1 << 20] + [0] * 6, wide, 1)
+    expect(result.output_error == -2800 << 8 and result.normalized == -(1 << 23), "e' saturates low at r = 49152")
+
+
+def test_freeze():
+    # An integrator (b0 and a1 of 1.0), so p[n] = y[n-1], started at 4096 (Y0 = 2^26)
+    limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600)
+    start = 4096 << 14
+
+    def rail_at_start():
+        rail = CompensatorRail()
+        rail.preset(4096)
+        rail.step(0, INTEGRATOR, limits, 12, True)
+        return rail
+
+    rail = rail_at_start()
+    result = rail.step(2000, INTEGRATOR, limits, 12)
+    expect(result.frozen and result.output == start + (2000 << 16), "u above DMAX with f > 0 freezes")
+    expect(result.next_outputs[0] == start and result.next_errors[0] == 0, "frozen at DMAX: p[n] and 0")
+    expect(result.duty == 0x2000, "frozen at DMAX traces DMAX")
+    result = rail.step(-2000, INTEGRATOR, limits, 12)
+    expect(result.frozen and result.next_outputs[0] == start and result.next_errors[0] == 0,
+           "frozen at DMIN: p[n] and 0")
+    expect(result.duty == 0x0800, "frozen at DMIN traces DMIN")
+    result = rail.step(100, INTEGRATOR, limits, 12)
+    expect(not result.frozen and result.next_outputs[0] == start + (100 << 16), "inside the limits y = u")
+
+    # With a full set, the frozen history is exactly p[n] and the b-history keeps the zero input
+    rail = CompensatorRail()
+    rail.preset(4096)
+    for error in (5, -3, 8):
+        rail.step(error, COEFS, limits, 4, True)
+    errors, outputs = list(rail.errors), list(rail.outputs)
+    result = rail.step(900, COEFS, limits, 4)
+    expect(result.frozen and result.next_outputs == (spec_partial(COEFS, errors, outputs),) + tuple(outputs[:2]),
+           "frozen output of a full set enters as p[n]")
+    expect(result.next_errors == (0, errors[0], errors[1]), "frozen error enters as 0")
+
+    # Beyond a limit with the error pointing back, or no error, the history is not clamped
+    lowered = CompConfig(dmin=0x0800, dmax=0x0C00, period=600)
+    rail = rail_at_start()
+    result = rail.step(-10, INTEGRATOR, lowered, 12)
+    expect(not result.frozen and result.next_outputs[0] == start - (10 << 16), "above DMAX with f < 0, y = u")
+    expect(result.duty == 0x0C00, "and the duty at DMAX")
+    raised = CompConfig(dmin=0x1400, dmax=0x2000, period=600)
+    rail = rail_at_start()
+    result = rail.step(10, INTEGRATOR, raised, 12)
+    expect(not result.frozen and result.next_outputs[0] == start + (10 << 16), "below DMIN with f > 0, y = u")
+    result = rail.step(0, INTEGRATOR, raised, 12)
+    expect(not result.frozen and result.next_outputs[0] == start + (10 << 16), "f = 0 never freezes")
+
+
+def test_soft_start_and_crossed():
+    limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600)
+    rail = CompensatorRail()
+    rail.preset(4096)
+    rail.step(0, INTEGRATOR, limits, 12, True)
+    result = rail.step(2000, INTEGRATOR, limits, 12, True)
+    expect(not result.frozen and result.next_outputs[0] == 0x2000 << 14, "soft start clamps at DMAX")
+    expect(result.next_errors[0] == 2000 << 8, "and its error enters")
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
+    expect(result.next_outputs[0] == 0x0800 << 14 and result.next_errors[0] == -4000 << 8, "soft start clamps at DMIN")
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
+    expect(result.next_outputs[0] == 0x0800 << 14 and result.duty == 0x0800, "and stays there")
+
+    # Crossed limits hold y at DMAX and take e', in run and in soft start
     crossed = CompConfig(dmin=0x5000, dmax=0x4000, period=600)
-    results = run_rail([-3000] * 20, [4] + [2] * 19, COEFS, crossed)
-    expect(all(r.history == 0x4000 << 14 and r.duty == 0x4000 for r in results), "crossed limits give DMAX")
-    expect(results[1].headroom == 16384, "crossed limits in a window")
+    for soft in (False, True):
+        rail = CompensatorRail()
+        rail.preset(0x4000)
+        results = [rail.step(error, INTEGRATOR, crossed, 12, soft) for error in (0, 3000, -3000, 3000)]
+        expect(all(r.next_outputs[0] == 0x4000 << 14 and r.duty == 0x4000 and not r.frozen for r in results),
+               f"crossed limits give DMAX, soft start {soft}")
+        expect([r.next_errors[0] for r in results] == [0, 3000 << 8, -3000 << 8, 3000 << 8],
+               f"crossed limits take e', {soft}")
 
-    # Boost on the raw error goes on top of the clamped history
-    boost = CompConfig(dmin=0x0800, dmax=0xE000, boost_enable=1, boost_threshold=20, boost_shift=4, period=600)
-    results = run_rail([0, 0, -400, -400, 200], [12, 6, 6, 6, 6], [1 << 20, 0, 0, 0, 1 << 20, 0, 0], boost)
-    expect(results[3].history < 0x0800 << 14 and results[4].duty == min(max(0x0800 + 180 * 16, 0x0800), 0xE000),
-           "boost adds to DMIN, never to the history below it")
+
+def test_traced_duty():
+    # The duty comes from u clamped to the limits, with the boost on top, whatever enters the history
+    boost = CompConfig(dmin=0x0800, dmax=0x1800, boost_enable=1, boost_threshold=20, boost_shift=0, period=600)
+    rail = CompensatorRail()
+    rail.preset(4096)
+    rail.step(0, INTEGRATOR, boost, 12, True)
+    result = rail.step(1000, INTEGRATOR, boost, 12)
+    expect(result.frozen and result.boost == 980 and result.duty == 0x1800, "frozen at DMAX with boost")
+    result = rail.step(-1000, INTEGRATOR, boost, 12)
+    expect(result.frozen and result.boost == -980 and result.duty == 0x0800, "frozen at DMIN with boost")
+    result = rail.step(50, INTEGRATOR, boost, 12)
+    expect(result.duty == 4096 + 200 + 30, "inside the limits, u >> 14 plus boost")
+
+    # A history below DMIN traces DMIN plus the boost
+    raised = CompConfig(dmin=0x2000, dmax=0x3000, boost_enable=1, boost_threshold=20, boost_shift=4, period=600)
+    result = rail.step(30, INTEGRATOR, raised, 12)
+    expect(not result.frozen and result.next_outputs[0] < 0x2000 << 14, "history below DMIN")
+    expect(result.duty == 0x2000 + (10 << 4), "duty from DMIN, not from the history")
+    result = rail.step(-30, INTEGRATOR, raised, 12)
+    expect(result.frozen and result.duty == 0x2000, "negative boost stops at DMIN")
+
+    # Every traced duty is min(max((min(max(u, lo), hi) >>> 14) + b, DMIN), DMAX), from a rule rail
+    wide = CompConfig(dmin=0x0400, dmax=0x3000, boost_enable=1, boost_threshold=10, boost_shift=3, period=600)
+    swing = [round(600 * math.sin(0.9 * k)) for k in range(80)]
+    results = run_rail(swing, [3] * 80, COEFS, wide, 4369, soft=10)
+    clamped = [min(max(min(max(r.output, 0x0400 << 14), 0x3000 << 14) // 16384 + r.boost, 0x0400), 0x3000)
+               for r in results]
+    expect([r.duty for r in results] == clamped, "traced duty from the clamped output")
+    expect(any(r.frozen for r in results) and any(r.boost for r in results), "the swing freezes and boosts")
 
 
-def test_headroom_states():
+def test_average():
+    wide = CompConfig(dmin=0, dmax=0xE000, period=600)
+    rail = CompensatorRail()
+    rail.preset(1000)
+    expect(rail.average == 1000 * 1024, "preset loads d0 << 10")
+    average = 1000 * 1024
+    for error, count in ((0, 4), (1, 4), (0, 4), (-2, 4), (0, 2), (0, 2), (30, 6), (-30, 12)):
+        level = average * 16
+        result = rail.step(error, [1 << 18] + [0] * 6, wide, count)
+        if result.changed:
+            expect(result.level == level, f"R is the average after the duty before, {count}")
+        average += math.floor(Fraction(result.duty * 1024 - average, 256))
+        expect(rail.average == average, f"average after duty {result.duty}")
+
+    # The update rounds toward minus infinity
+    quarter = [1 << 18, 0, 0, 0, 1 << 20, 0, 0]
+    rail = CompensatorRail()
+    rail.preset(1000)
+    expect(rail.step(1, quarter, wide, 12).duty == 1001 and rail.average == 1024000 + 4, "one LSB up adds 4")
+    expect(rail.step(-1, quarter, wide, 12).duty == 1000 and rail.average == 1024000 + 3, "four below takes 1 off")
+
+
+def test_level():
+    # R = ((max(T - D, 0) * VIN_GAIN) >> 12) << 14 for a legal VIN_GAIN, A << 4 otherwise
+    wide = CompConfig(dmin=0, dmax=0xE000, period=600)
+    cases = ((1600, 11185, 4369), (-5, 11185, 0), (0, 11185, 0), (4095, 29826, 29818), (1600, 6711, 2621),
+             (1175, 16384, 4700), (1600, 6710, None), (1600, 29827, None), (1600, 0, None), (1600, 12, None))
+    for setpoint, vin_gain, duty in cases:
+        rail = CompensatorRail()
+        rail.preset(3000)
+        rail.step(0, COEFS, wide, 4, True)
+        average = rail.average
+        result = rail.step(0, COEFS, wide, 2, False, setpoint, vin_gain)
+        expected = average * 16 if duty is None else duty << 14
+        expect(result.changed and result.level == expected,
+               f"R at T - D {setpoint} and VIN_GAIN {vin_gain}: {result.level}, expected {expected}")
+
+    # The worked example with R from the target: T - D 1600 at 12 V holds 4369 at no load
+    rail = CompensatorRail()
+    rail.outputs = [16384 << 14] * 3
+    rail.last_count = 1
+    rail.average = 6400 << 10
+    result = rail.step(0, [0, 0, 0, 0, 1 << 20, 0, 0], CompConfig(dmin=0, dmax=0xFFFF), 12, False, 1600, 11185)
+    moved = Fraction(result.next_outputs[0], 16384)
+    expect(moved == 4369 + Fraction(12015 * 341, 4096), "16384 about 4369 with r = 341, the average unused")
+
+
+def test_rescale_saturation():
+    zero = [0] * 7
+    wide = CompConfig(dmin=0, dmax=0xE000, period=600)
+
+    # r = 49152 (12 to 1) from a history far outside the limits
+    rail = CompensatorRail()
+    rail.errors = [30000 << 8, -3000 << 8, 5 << 8]
+    rail.outputs = [(1 << 31) - 1000, -(1 << 31), 1 << 30]
+    rail.last_count = 12
+    rail.average = 4369 << 10
+    result = rail.step(0, zero, wide, 1)
+    level = (4369 << 10) * 16
+    expect(result.ratio == 49152, "r 12 to 1")
+    expect(result.next_errors == (0, (1 << 23) - 1, -(1 << 23)), "errors saturate at r = 49152")
+    expect(result.next_outputs == (spec_about(0, level, 49152), (1 << 31) - 1, -(1 << 31)),
+           "outputs saturate at r = 49152")
+    expect(result.next_outputs[0] == -11 * level, "a zero output moves to R - 12 R")
+
+    # r = 341 (1 to 12) needs the full width of y - R
+    rail = CompensatorRail()
+    rail.errors = [(1 << 23) - 1, -(1 << 23), 0]
+    rail.outputs = [-(1 << 31), (1 << 31) - 1, -(1 << 31) + 5]
+    rail.last_count = 1
+    rail.average = 0xE000 << 10
+    result = rail.step(0, zero, wide, 12)
+    level = 0xE000 << 14
+    expect(result.ratio == 341, "r 1 to 12")
+    expect(result.next_errors == (0, 698368, -698368), "errors at r = 341, 2^23 * 341 / 4096 rounded")
+    expect(result.next_outputs == tuple(spec_about(y, level, 341) for y in (0, -(1 << 31), (1 << 31) - 1)),
+           "outputs at r = 341 from 33-bit differences")
+    expect(result.next_outputs[1] == 682524672, "-2^31 about R = 0xE000 << 14")
+
+    # Worked example of the rule: R at 6400, a history at 16384 and twelve phases added
+    rail = CompensatorRail()
+    rail.outputs = [16384 << 14] * 3
+    rail.last_count = 1
+    rail.average = 6400 << 10
+    result = rail.step(0, [0, 0, 0, 0, 1 << 20, 0, 0], CompConfig(dmin=0, dmax=0xFFFF), 12)
+    moved = Fraction(result.next_outputs[0], 16384)
+    expect(abs(moved - 7232) < 1 and moved == 6400 + Fraction(9984 * 341, 4096),
+           "16384 about 6400 with r = 341 gives about 7232")
+
+    # Four phases added to one at an error of 41 codes, with A at 4700 and y at 5300, 5200 and 5100.
+    # The a-terms 2 y[n-1] - y[n-2] make p[n] = 5300 << 14.
+    rail = CompensatorRail()
+    rail.errors = [432 << 8, 360 << 8, 0]
+    rail.outputs = [5200 << 14, 5100 << 14, 5000 << 14]
+    rail.last_count = 1
+    rail.average = 4700 << 10
+    result = rail.step(41, [0, 0, 0, 0, 2 << 20, -(1 << 20), 0], wide, 4)
+    expect(result.output_error == 492 << 8 and result.normalized == 123 << 8, "f 492 and e' 123 at the add")
+    expect(result.next_errors == (123 << 8, 108 << 8, 90 << 8), "errors 432 and 360 become 108 and 90")
+    expect(result.next_outputs == (4850 << 14, 4825 << 14, 4800 << 14), "5300, 5200 and 5100 about 4700")
+
+    # A release on two phases: e = -60 below DMIN freezes with the b0 of 4231252
+    rail = CompensatorRail()
+    rail.outputs = [4600 << 14] * 3
+    rail.last_count = 2
+    result = rail.step(-60, [4231252, 0, 0, 0, 1 << 20, 0, 0], wide, 2)
+    expect(result.output == -19836770 and result.frozen and result.duty == 0, "u -19836770 is frozen")
+    expect(result.next_outputs[0] == 75366400 and result.next_errors[0] == 0, "p[n] 75366400 and 0 enter")
+
+
+def test_recursion():
+    # After a change the next partial sum is R + r (p - R), p being the partial sum that the history
+    # at the old gain would have given, to within the rounding of the rescale and of the products.
+    # R comes from the average, or from T - D 1600 at 12 V.
+    limits = CompConfig(dmin=0, dmax=0xE000, period=600)
+    checked = 0
+    for before, count, error in ((1, 4, 30), (4, 1, -20), (12, 1, 50), (1, 12, -4), (3, 7, 12), (2, 5, 900)):
+        for vin_gain in (0, 11185):
+            rail = CompensatorRail()
+            rail.preset(4369)
+            for number, value in enumerate((0, 120, -80, 60, 40)):
+                rail.step(value, COEFS, limits, before, number == 0)
+            errors, outputs = list(rail.errors), list(rail.outputs)
+            level = spec_level(1600, vin_gain, rail.average)
+            result = rail.step(error, COEFS, limits, count, False, 1600, vin_gain)
+            ratio = spec_ratio(before, count)
+            scaled = 0 if result.frozen else spec_normalize(error, before)
+            partial = spec_partial(COEFS, errors, outputs)
+            history = partial if result.frozen else sat(partial + spec_product(COEFS[0], scaled * 256), 32)
+            old = spec_partial(COEFS, [scaled] + errors[:2], [history] + outputs[:2])
+            expected = level + Fraction(ratio, 4096) * (old - level)
+            following = rail.step(0, COEFS, limits, count, False, 1600, vin_gain).partial
+            b0, b1, b2, b3, a1, a2, a3 = COEFS
+            newest = abs(result.next_errors[0] - Fraction(ratio, 4096) * scaled)
+            bound = (abs(b1) * newest + (abs(b2) + abs(b3)) / 2) / 4096 + (abs(a1) + abs(a2) + abs(a3)) / 2**21 \
+                + 3 + 3 * ratio / 4096
+            label = f"{before} to {count}, VIN_GAIN {vin_gain}"
+            expect(abs(following - expected) <= bound, f"recursion after {label}: "
+                   f"{following} against {float(expected):.0f}, bound {float(bound):.0f}")
+            expect(abs(old - expected) > 10 * bound, f"a history left alone would be found, {label}")
+            checked += result.frozen
+    expect(checked == 2, "one of the changes freezes")
+
+
+def test_rule_rail():
+    # Random limits, counts, soft-start flags, boost, T - D and VIN_GAIN against the rule written
+    # out above, with a few errors large enough to saturate e' or f
+    generator = random.Random(7)
+    mismatches = 0
+    frozen = changed = from_target = 0
+    for run in range(40):
+        start = generator.choice((None, 0, 2000, 4369, 12000))
+        model = CompensatorRail()
+        if start is not None:
+            model.preset(start)
+        rule = RuleRail(start)
+        count = generator.randint(0, 12)
+        vin_gain = generator.choice((0, 6710, 6711, 11185, 22369, 29826, 29827))
+        for number in range(60):
+            if generator.random() < 0.15:
+                count = generator.randint(0, 12)
+            if generator.random() < 0.05:
+                vin_gain = generator.choice((0, 6711, 11185, 29826, 29827))
+            dmin, dmax = sorted(generator.sample(range(0, 0x6000, 0x200), 2))
+            if generator.random() < 0.05:
+                dmin, dmax = dmax, dmin
+            cfg = CompConfig(dmin=dmin, dmax=dmax, boost_enable=generator.random() < 0.3, boost_threshold=40,
+                             boost_shift=2, period=600)
+            error = round(generator.gauss(0, 150))
+            if generator.random() < 0.03:
+                error = generator.randint(-40000, 40000)
+            setpoint = generator.randint(-200, 4095)
+            soft = number < 5
+            result = model.step(error, COEFS, cfg, count, soft, setpoint, vin_gain)
+            expected = rule.step(error, COEFS, cfg, count, soft, setpoint, vin_gain)
+            if (result.output_error, result.output, result.duty) != expected or \
+                    list(result.next_errors) != rule.errors or list(result.next_outputs) != rule.outputs or \
+                    model.average != rule.average:
+                mismatches += 1
+            frozen += result.frozen
+            changed += result.changed
+            from_target += result.changed and 6711 <= vin_gain <= 29826
+    expect(mismatches == 0, f"model against the rule, {mismatches} mismatches")
+    expect(frozen > 50 and changed > 100 and 30 < from_target < changed - 30,
+           f"random runs freeze ({frozen}) and rescale ({changed}, {from_target} about T - D)")
+
+
+def test_rescale_states():
     # An integrator (b0 and a1 of 1.0). The second sample has e = 0 at Nd 4 or Nd 1, so both
-    # candidates have the same history and errors and differ only in the window. At e = -200 the
-    # Nd 1 candidate goes below 0 in its new window and the Nd 4 one stops at 0, which the fourth
-    # duty tells apart.
-    def replay(last):
+    # candidates trace the same duty, but the Nd 1 one rescales its history by 4 about R = 76800
+    # (A = 4800 after the first duty). The third sample at Nd 4 tells them apart: 1200 without
+    # the change, and 4785 from y = 76800 + 4 (19660800 - 76800) with it. With VIN_GAIN 6711
+    # latched by the second sample and T - D = 500, R is 819 << 14 instead, and the third duty
+    # is 2343 from y = 13418496 + 4 (19660800 - 13418496).
+    def replay(last, vin_gain=0, value=1000, droop=0):
         model = TraceModel(1, 4)
         rail = model.rails[0]
-        rail.coef[0] = [1 << 20, 0, 0, 0, 1 << 20, 0, 0]
+        rail.coef[0] = INTEGRATOR
         cfg = CompConfig(dmin=0, dmax=0x4000, period=600)
-        for number, (error, counts) in enumerate(((100, [4]), (0, [4, 1]), (-200, [4]), (100, [4]))):
+        for number, (error, counts) in enumerate(((100, [4]), (0, [4, 1]), (0, [4]))):
             at = 100 * (number + 1)
-            rail.pending.append(Sample(at, at + 4, at + 4, 1000, 1000 + error, [0], counts, [0], cfg, at + 19))
-        for number, duty in enumerate((1200, 1200, 0, last)):
+            rail.pending.append(Sample(at, at + 4, at + 4, value, value + droop + error, [droop], counts, [0], cfg,
+                                       at + 19, vin_gain if number == 1 else 0))
+        for number, duty in enumerate((1200, 1200, last)):
             model.duty(100 * (number + 1) + 19, 0, duty)
         return model.check
 
-    expect(replay(0).failed == 0, "the window candidate is kept")
-    expect(replay(1200).failed == 0, "the candidate without a window is kept")
-    expect(replay(600).failed == 1, "a duty that fits neither is found")
+    expect(replay(1200).failed == 0, "the candidate without a change is kept")
+    expect(replay(4785).failed == 0, "the candidate with the rescale is kept")
+    expect(replay(3000).failed == 1, "a duty that fits neither is found")
+    expect(replay(2343, 6711, 500).failed == 0, "the rescale about T - D is kept")
+    expect(replay(2343, 6711, 500, 100).failed == 0, "T 600 and D 100 give the same R")
+    expect(replay(4785, 6711, 500).failed == 1, "a rescale about A with VIN_GAIN legal is found")
+    expect(replay(4785, 6710, 500).failed == 0, "VIN_GAIN 6710 rescales about A")
+
+    # The soft-start flag of the sample decides between the clamp and the freeze
+    def flagged(soft, duty):
+        model = TraceModel(1, 4)
+        rail = model.rails[0]
+        rail.coef[0] = INTEGRATOR
+        cfg = CompConfig(dmin=0x0800, dmax=0x2000, period=600)
+        for number, error in enumerate((3000, 0)):
+            at = 100 * (number + 1)
+            rail.pending.append(Sample(at, at + 4, at + 4, 1000, 1000 + error, [0], [12], [0], cfg, at + 19,
+                                       soft_start=soft))
+        model.duty(119, 0, 0x2000)
+        model.duty(219, 0, duty)
+        return model.check.failed
+
+    expect(flagged(True, 0x2000) == 0 and flagged(False, 0x2000) == 1, "a clamped soft-start output holds DMAX")
+    expect(flagged(False, 0x0800) == 0, "a frozen run output leaves the history at 0")
+
+    # copy and key carry every part of the state
+    rail = CompensatorRail()
+    rail.preset(3000)
+    rail.step(10, COEFS, CompConfig(), 3, True)
+    other = rail.copy()
+    expect(other.key() == rail.key() and other.step(5, COEFS, CompConfig(), 7) == rail.step(5, COEFS, CompConfig(), 7),
+           "a copy steps as the original")
+    other.average += 1
+    expect(other.key() != rail.key(), "the average is part of the key")
+    other = rail.copy()
+    other.last_count = 2
+    expect(other.key() != rail.key(), "the last count is part of the key")
 
 
 def test_normalization():
-    expect(normalize(100, 12) == 100 and normalize(-7, 12) == -7, "N = 12 leaves the error")
-    expect(normalize(100, 4) == 300 and normalize(100, 0) == 1200, "N = 4 triples, N = 0 acts as 1")
-    expect(normalize(20000, 1) == 32767 and normalize(-20000, 2) == -32768, "normalized error saturates")
+    # e' counts 1/256 of a code
+    expect(normalize(100, 12) == 100 << 8 and normalize(-7, 12) == -7 << 8, "N = 12 leaves the error")
+    expect(normalize(100, 4) == 300 << 8 and normalize(100, 0) == 1200 << 8, "N = 4 triples, N = 0 acts as 1")
+    expect(normalize(1, 5) == 614 and normalize(-1, 5) == -614 and normalize(1, 7) == 439,
+           "9830 / 16 and 7022 / 16 to the nearest")
+    expect(normalize(4, 5) == 2458 and normalize(-4, 5) == -2457, "4 * 9830 / 16 ends in a half, rounded up")
+    expect(normalize(20000, 1) == (1 << 23) - 1 and normalize(-20000, 2) == -(1 << 23), "normalized error saturates")
+    expect(normalize(2730, 1) == 2730 * 12 << 8 and normalize(2731, 1) == (1 << 23) - 1,
+           "at Nd 1 the largest error kept is 2730 codes")
     expect(list(GAIN_TABLE) == [round(4096 * 12 / n) for n in range(1, 13)], "gain table")
 
 
@@ -661,8 +1108,17 @@ def main():
     test_droop_timing()
     test_filter_states()
     test_normalization()
-    test_headroom()
-    test_headroom_states()
+    test_gain_change()
+    test_output_error()
+    test_freeze()
+    test_soft_start_and_crossed()
+    test_traced_duty()
+    test_average()
+    test_level()
+    test_rescale_saturation()
+    test_recursion()
+    test_rule_rail()
+    test_rescale_states()
     test_dead_phase()
     test_sequencing()
     print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed")

@@ -5,6 +5,7 @@ import argparse
 import math
 import os
 import sys
+from collections import Counter
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.dont_write_bytecode = True
@@ -131,7 +132,8 @@ class RailPlan:
 
 def expected_outputs(plan):
     """Replay the rail's events through the model to get duties, trace cycles and raw errors. A
-    replaced or abandoned sample never reaches the model, so it sets no gain for the next output."""
+    replaced or abandoned sample never reaches the model, so it sets no gain for the next output.
+    Also counts the cases of the history rule that the outputs reach."""
     comp = CompensatorRail()
     cfg = {"period": 600, "dmin": 0, "dmax": 0x4000, "boost_en": 0, "thr": 0, "shift": 0,
            "droop": 0, "bank": 0}
@@ -147,7 +149,9 @@ def expected_outputs(plan):
     queue = []
     outputs = []
     errors = []
-    below = []
+    seen = Counter()
+    since_start = 0
+    last_limits = None
     overrun = 0
     swaps = []
     last_duty = 0
@@ -158,11 +162,17 @@ def expected_outputs(plan):
     fresh = True
 
     def compute(sample):
+        nonlocal since_start, last_limits
+        cfg = sample["cfg"]
         if sample["preset"] is not None:
             comp.preset(sample["preset"])
-        result = comp.step(sample["error"], banks[sample["bank"]], sample["cfg"], count=sample["count"])
-        if result.history < sample["cfg"].dmin << DUTY_SHIFT:
-            below.append(sample["cycle"])
+            since_start = 0
+            last_limits = None
+        result = comp.step(sample["error"], banks[sample["bank"]], cfg, sample["count"], sample["soft_start"],
+                           sample["setpoint"], sample["vin_gain"])
+        count_cases(seen, result, sample, since_start, last_limits)
+        since_start += 1
+        last_limits = (cfg.dmin, cfg.dmax)
         outputs.append((sample["cycle"], result.duty, result.ontime, trace_cycle(plan.rail, sample["start"])))
         return result.duty
 
@@ -232,6 +242,9 @@ def expected_outputs(plan):
         elif kind == FEEDFORWARD:
             vin_gain = values[0]
             vin_gain_cycle = cycle
+            for sample in queue:
+                if sample["held"] and not sample["replaced"] and sample["start"] > cycle:
+                    sample["vin_gain_moved"] = True
         elif kind == TARGET:
             target = values[0]
         elif kind == CURRENT:
@@ -247,10 +260,10 @@ def expected_outputs(plan):
             used_droop = droop if cycle - droop_cycle >= 4 else droop_old
             error = sat(target - used_droop - values[0], 16)
             errors.append((cycle, error))
+            if cycle == vin_gain_cycle:
+                raise SystemExit(f"rail {plan.rail} VIN_GAIN written in the cycle of the sample at {cycle}")
             preset = None
             if fresh:
-                if cycle == vin_gain_cycle:
-                    raise SystemExit(f"rail {plan.rail} VIN_GAIN written in the cycle of the first sample")
                 preset = preset_of(values[0], vin_gain, cfg["dmin"], cfg["dmax"])
                 fresh = False
             held_sample = queue[-1] if queue and queue[-1]["held"] and not queue[-1]["replaced"] else None
@@ -272,6 +285,8 @@ def expected_outputs(plan):
                 raise SystemExit(f"rail {plan.rail} first sample of a soft start held at {cycle}")
             sample = {"cycle": cycle, "start": start, "error": error, "held": held, "replaced": False,
                       "bank": next_bank, "count": plan.drive_at(cycle), "preset": preset,
+                      "soft_start": state == RAIL_SOFT_START, "setpoint": target - used_droop,
+                      "vin_gain": vin_gain, "vin_gain_moved": False,
                       "cfg": CompConfig(cfg["dmin"], cfg["dmax"], cfg["boost_en"], cfg["thr"], cfg["shift"],
                                         cfg["period"])}
             queue.append(sample)
@@ -285,7 +300,46 @@ def expected_outputs(plan):
     for sample in queue:
         if not sample["replaced"]:
             compute(sample)
-    return outputs, errors, overrun, checks, below
+    return outputs, errors, overrun, checks, seen
+
+
+# Cases of the history rule that every run must reach
+RULE_CASES = ("rescale", "rescale on output 1 of a soft start", "rescale on output 2 of a soft start",
+              "rescale about T - D", "rescale about T - D below 0", "rescale about the average",
+              "rescale with VIN_GAIN moved while held", "frozen at DMIN", "frozen at DMAX", "frozen with a rescale",
+              "crossed limits", "soft-start clamp", "history below DMIN in run", "history above DMAX in run",
+              "limits changed since the output before", "e' with a fraction of a code")
+
+
+def count_cases(seen, result, sample, since_start, last_limits):
+    cfg = sample["cfg"]
+    soft_start = sample["soft_start"]
+    low = cfg.dmin << DUTY_SHIFT
+    high = cfg.dmax << DUTY_SHIFT
+    if result.changed:
+        seen["rescale"] += 1
+        if soft_start and since_start in (1, 2):
+            seen[f"rescale on output {since_start} of a soft start"] += 1
+        if not VIN_GAIN_MIN <= sample["vin_gain"] <= VIN_GAIN_MAX:
+            seen["rescale about the average"] += 1
+        elif sample["setpoint"] < 0:
+            seen["rescale about T - D below 0"] += 1
+        else:
+            seen["rescale about T - D"] += 1
+        seen["rescale with VIN_GAIN moved while held"] += sample["vin_gain_moved"]
+    if result.frozen:
+        seen["frozen at DMIN" if result.output < low else "frozen at DMAX"] += 1
+        seen["frozen with a rescale"] += result.changed
+    if cfg.dmin > cfg.dmax:
+        seen["crossed limits"] += 1
+    elif soft_start and not low <= result.output <= high:
+        seen["soft-start clamp"] += 1
+    elif not soft_start and not result.frozen:
+        seen["history below DMIN in run"] += result.history < low
+        seen["history above DMAX in run"] += result.history > high
+    if last_limits is not None and last_limits != (cfg.dmin, cfg.dmax):
+        seen["limits changed since the output before"] += 1
+    seen["e' with a fraction of a code"] += result.normalized % 256 != 0
 
 
 def main():
@@ -360,6 +414,8 @@ def rail_zero(bank0, bank1, garbage, load_step, windup, bank_s6):
 
     preset_starts(plan, plan.last_cycle + 100)
     changing_drive(plan, plan.last_cycle + 100, bank0)
+    history_rule(plan, plan.last_cycle + 100)
+    feedforward_moves(plan, plan.last_cycle + 100)
     return plan
 
 
@@ -444,16 +500,9 @@ def soft_start(plan, cycle, vin_gain, dmin, dmax, code, step, own, samples):
 SWEEP_COUNTS = (1, 4, 5, 12, 7, 2, 11, 3, 0, 9, 6, 10, 8, 1, 5, 7, 11, 4)
 
 
-# Driving count and error of each sample of a dive. Nd 0 after Nd 1 opens no window, the step to
-# Nd 5 with a large negative error takes u below DMIN in its window, -400 in the ramp stops at
-# DMIN - H, and the change back to Nd 1 holds the history at DMIN - 16384.
-DIVE = ([(1, 2)] * 4 + [(0, 2)] * 2 + [(5, -120)] * 3 + [(5, 0)] * 6 + [(5, 4)] * 14 + [(5, -400)] * 2 +
-        [(5, 6)] * 12 + [(5, 1)] * 8 + [(1, -400)] * 2 + [(1, 3)] * 5 + [(0, 1)] * 3)
-
-
 def changing_drive(plan, cycle, bank):
-    """Nd changing from sample to sample, a replaced and a held sample next to Nd changes, a
-    restart at another Nd, and dives below DMIN inside the headroom window."""
+    """Nd changing from sample to sample in soft start and in run, a replaced and a held sample
+    next to Nd changes, and a restart at another Nd."""
     plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
     plan.write_bank(cycle + 5, 0, bank)
     plan.set_cfg(cycle + 10, dmin=0, dmax=0xE000, boost_en=0, thr=0, shift=0, droop=0, period=600, bank=0)
@@ -461,12 +510,14 @@ def changing_drive(plan, cycle, bank):
     plan.drive_count(cycle + 20, SWEEP_COUNTS[0])
     plan.set_state(cycle + 30, RAIL_SOFT_START)
 
-    # A new Nd 7 cycles before every hand-over, so nearly every output restarts the window
+    # A new Nd 7 cycles before every hand-over, so nearly every output rescales
     first = cycle + 40
     for index in range(4 * len(SWEEP_COUNTS)):
         at = first + 50 * index
         if index:
             plan.drive_count(at - 7, SWEEP_COUNTS[index % len(SWEEP_COUNTS)])
+        if index == len(SWEEP_COUNTS):
+            plan.set_state(at - 25, RAIL_RUN)
         error = round(8 * math.sin(0.7 * index + 0.5)) or 2
         plan.sample(at, 1600 - error, 1600)
     cycle = first + 50 * 4 * len(SWEEP_COUNTS) + 50
@@ -482,7 +533,7 @@ def changing_drive(plan, cycle, bank):
     plan.drive_count(cycle + 60, 11)
     plan.sample(cycle + 100, 1605, 1600)
 
-    # The sample at +203 is held at Nd 1 and still opens a window, and the output of +300 (Nd 7) opens another
+    # The sample at +203 is held at Nd 1 and still rescales, and so does the output of +300 (Nd 7)
     plan.sample(cycle + 200, 1593, 1600)
     plan.drive_count(cycle + 202, 1)
     plan.sample(cycle + 203, 1609, 1600)
@@ -490,7 +541,7 @@ def changing_drive(plan, cycle, bank):
     plan.sample(cycle + 300, 1596, 1600)
     plan.sample(cycle + 350, 1603, 1600)
 
-    # Stopped at Nd 7 and restarted at Nd 5. The first output after the restart opens no window.
+    # Stopped at Nd 7 and restarted at Nd 5. The first output after the restart has no change.
     stop = cycle + 400
     plan.set_state(stop, RAIL_FAULT, PROT_HICCUP)
     plan.drive_count(stop + 20, 5)
@@ -502,20 +553,93 @@ def changing_drive(plan, cycle, bank):
         plan.sample(first + 50 * index, 1524 + 3 * (index % 2), 1530)
     cycle = first + 350
 
-    # Dives from a preset start, with DMIN at 0 and at 0x0800
-    for dmin in (0, 0x0800):
+    plan.last_cycle = cycle
+
+
+# Scripts of the history rule: VIN_GAIN, DMIN, DMAX, outputs in soft start, and per sample the
+# driving count, the error and any limits set 20 cycles before its hand-over ("between") or 6
+# cycles after it ("during", so only the next sample latches them).
+RULE_SCRIPTS = (
+    # Rescales on outputs 1 and 2 of a soft start. The first error moves A off d0, so Y0 moves too.
+    (11185, 0, 0x4000, 6, ((3, 40), (1, 6), (6, -10), (6, 2), (6, 0), (6, 1), (6, -1), (6, 0))),
+    # The preset off with Y0 at DMIN, and a rescale on output 2 only
+    (0, 0x0600, 0x4000, 4, ((2, 25), (2, -8), (5, 12), (5, 0), (5, 3), (5, -2), (5, 0))),
+    # Freezes at both limits, then DUTY_LIMIT moved across the history between samples and once
+    # while an update runs
+    (11185, 0x0800, 0x2000, 2, ((2, 0), (2, 1), (2, 150), (2, 150), (2, 150), (2, 3), (2, -150), (2, -150),
+                                (2, -150), (2, -2), (2, 4), (2, 0), (2, -3, ("between", 0x0800, 0x0C00)), (2, -2),
+                                (2, 5), (2, -1), (2, 2, ("between", 0x1800, 0x2000)), (2, -2), (2, 3),
+                                (2, 2, ("during", 0x0800, 0x2000)), (2, 0), (2, 1), (2, 0))),
+    # A fast add from one phase while frozen at DMAX, and a shed while frozen at DMIN
+    (11185, 0x0400, 0x2400, 2, ((1, 0), (1, 0), (1, 40), (1, 40), (12, 400), (12, 300), (2, -1200), (2, -150),
+                                (2, -100), (2, 0), (2, 2), (4, 1), (4, 0), (12, 0), (12, 1))),
+    # Crossed limits in run, with a change of Nd while they hold
+    (11185, 0, 0x4000, 2, ((4, 0), (4, 2), (4, -3), (4, 5, ("between", 0x5000, 0x4000)), (4, -200), (6, 300),
+                           (6, -5, ("between", 0, 0x4000)), (6, 3), (6, 0), (6, -2))),
+)
+
+
+def history_rule(plan, cycle):
+    """Soft starts that go to run after a few outputs, each driven by one of the scripts."""
+    code = 1600
+    for vin_gain, dmin, dmax, soft, steps in RULE_SCRIPTS:
         plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
-        plan.set_cfg(cycle + 10, dmin=dmin)
-        plan.drive_count(cycle + 20, DIVE[0][0])
+        plan.set_cfg(cycle + 10, dmin=dmin, dmax=dmax)
+        plan.set_feedforward(cycle + 12, vin_gain)
+        plan.drive_count(cycle + 20, steps[0][0])
         plan.set_state(cycle + 30, RAIL_SOFT_START)
         first = cycle + 40
-        for index, (count, error) in enumerate(DIVE):
+        for index, (count, error, *limits) in enumerate(steps):
             at = first + 50 * index
-            if index and count != DIVE[index - 1][0]:
+            if index and count != steps[index - 1][0]:
                 plan.drive_count(at - 7, count)
-            plan.sample(at, 1600 - error, 1600)
-        cycle = first + 50 * len(DIVE) + 50
+            if index == soft:
+                plan.set_state(at - 25, RAIL_RUN)
+            for when, low, high in limits:
+                plan.set_cfg(at + (6 if when == "during" else -20), dmin=low, dmax=high)
+            plan.sample(at, code - error, code)
+        cycle = first + 50 * len(steps) + 50
     plan.last_cycle = cycle
+
+
+def feedforward_moves(plan, cycle):
+    """VIN_GAIN moved in run while a sample waits in the hold and between samples, to values
+    outside the legal range and back, then a droop above the target, each with a change of Nd."""
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    plan.set_cfg(cycle + 10, dmin=0, dmax=0x4000, droop=0)
+    plan.set_feedforward(cycle + 12, 11185)
+    plan.drive_count(cycle + 20, 4)
+    plan.set_state(cycle + 30, RAIL_SOFT_START)
+    first = cycle + 40
+    for index in range(3):
+        plan.sample(first + 50 * index, 1600 - index, 1600)
+    plan.set_state(first + 75, RAIL_RUN)
+
+    # The sample at +3 is held at Nd 2 with 11185 and must not see 22369 written at +5
+    at = first + 150
+    plan.sample(at, 1598, 1600)
+    plan.drive_count(at + 1, 2)
+    plan.sample(at + 3, 1603, 1600)
+    plan.set_feedforward(at + 5, 22369)
+
+    # VIN_GAIN and Nd of every later sample, 20 and 7 cycles before its hand-over
+    for index, (vin_gain, count) in enumerate(((22369, 6), (0, 3), (29827, 5), (6711, 1), (6711, 2))):
+        at = first + 200 + 50 * index
+        plan.set_feedforward(at - 20, vin_gain)
+        plan.drive_count(at - 7, count)
+        plan.sample(at, 1600 + 3 - 2 * index, 1600)
+
+    # A droop of 2999 codes with R_LL 0xFFFF puts T - D below 0 at a change to 12 phases
+    at = first + 450
+    plan.set_cfg(at - 40, droop=0xFFFF)
+    plan.current(at - 20, 3000)
+    plan.drive_count(at - 7, 12)
+    plan.sample(at, 1600, 1600)
+    plan.current(at + 20, 0)
+    plan.drive_count(at + 43, 4)
+    plan.sample(at + 50, 1601, 1600)
+    plan.set_cfg(at + 70, droop=0)
+    plan.last_cycle = at + 100
 
 
 def burst(plan, cycle, value, target):
@@ -564,7 +688,7 @@ def boost_at_dmin(plan, start):
 
 
 def saturation(plan, cycle):
-    """Large errors at Nd = 1, 0 and 2, against the 16-bit limit of the normalized error."""
+    """Large errors at Nd = 1, 0 and 2, against the limit of the normalized error (2730 codes at Nd 1)."""
     for count, value, target in ((1, 0, 3000), (1, 4095, 800), (1, 1000, 3730), (1, 1000, 3731),
                                  (1, 3731, 1000), (0, 3900, 100), (0, 200, 3500), (2, 100, 4000),
                                  (2, 4000, 50)):
@@ -647,10 +771,10 @@ def drive(plan, case, first_index, last_index, first, spacing, boundary_offset, 
 def write_run(out, run, plans):
     stimulus = []
     expected = []
-    below = 0
+    seen = Counter()
     for plan in plans:
-        outputs, errors, overrun, checks, dives = expected_outputs(plan)
-        below += len(dives)
+        outputs, errors, overrun, checks, cases = expected_outputs(plan)
+        seen += cases
         stimulus += plan.events + checks
         for cycle, duty, ontime, trace in outputs:
             expected.append(f"{plan.rail} {cycle} {duty} {ontime} {trace}")
@@ -667,9 +791,11 @@ def write_run(out, run, plans):
     with open(os.path.join(out, f"comp_{run}.exp"), "w") as handle:
         handle.write("\n".join(expected) + "\n")
     duties = sum(1 for e in expected if not e.startswith(("overrun", "error")))
-    if not below:
-        raise SystemExit(f"{run}: no history below DMIN")
-    print(f"{run}: {len(stimulus)} events, {duties} duties, {below} with the history below DMIN")
+    missing = [case for case in RULE_CASES if not seen[case]]
+    if missing:
+        raise SystemExit(f"{run}: no output reaches " + ", ".join(missing))
+    cases = ", ".join(f"{seen[case]} {case}" for case in RULE_CASES)
+    print(f"{run}: {len(stimulus)} events, {duties} duties, {cases}")
 
 
 if __name__ == "__main__":
