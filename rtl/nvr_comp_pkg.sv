@@ -14,22 +14,36 @@ package nvr_comp_pkg;
     OP_A1 = 3'd6
   } mac_op_e;
 
-  // Error normalization gain, unsigned Q4.12
+  // History registers that a rescale writes back
+  typedef enum logic [2:0] {
+    RESCALE_ERROR1  = 3'd0,
+    RESCALE_ERROR2  = 3'd1,
+    RESCALE_Y1      = 3'd2,
+    RESCALE_Y2      = 3'd3,
+    RESCALE_HISTORY = 3'd4
+  } rescale_dest_e;
+
+  // Error normalization gain, unsigned Q4.12, and the normalized error, signed with 8 fraction bits
   localparam int GAIN_W = 16;
   localparam int GAIN_FRAC = 12;
   localparam int GAIN_ONE = 1 << GAIN_FRAC;
+  localparam int NORM_W = 24;
+  localparam int NORM_FRAC = 8;
 
-  // History headroom below DMIN after a gain change, in duty LSB
-  localparam int HEADROOM_W = 15;
-  localparam int HEADROOM_MAX = 16384;
-  localparam int HEADROOM_STEP = 1024;
-  localparam int WINDOW_OUTPUTS = 16;
-  localparam int WINDOW_W = $clog2(WINDOW_OUTPUTS);
-  localparam int FLOOR_DIFF_W = DUTY_W + 2;
+  // History rescale at a change of gain, ratio in unsigned Q4.12
+  localparam int RATIO_W = 16;
+  localparam int RATIO_FRAC = 12;
+
+  // Duty average, a duty times 1024, and its level in Q1.30
+  localparam int AVERAGE_FRAC = 10;
+  localparam int AVERAGE_W = DUTY_W + AVERAGE_FRAC;
+  localparam int AVERAGE_SHIFT = 8;
+  localparam int LEVEL_SHIFT = DUTY_SHIFT - AVERAGE_FRAC;
 
   // Schedule in update steps. Step 0 is the first own slot after the start cycle, one cycle after
-  // a start in the other rail's slot and two after one in an own slot. The three normalization
-  // stages have e' ready at step 2, the b0 issue, or one cycle earlier.
+  // a start in the other rail's slot and two after one in an own slot. The output error of the
+  // first normalization pass is ready at step 2, the b0 issue, or one cycle earlier, and the
+  // history error of the second pass one cycle after it.
   localparam int STEP_W = 4;
   localparam int MAC_LATENCY = 5;
   localparam int GAIN_STAGES = 3;
@@ -54,6 +68,10 @@ package nvr_comp_pkg;
   typedef struct packed {
     logic signed [ERR_W-1:0]  error;
     logic [GAIN_W-1:0]        gain;
+    logic [COUNT_W-1:0]       count;
+    logic [VCODE_W-1:0]       vsample;
+    logic [VIN_GAIN_W-1:0]    vin_gain;
+    logic                     soft_start;
     logic [DUTY_W-1:0]        duty_min;
     logic [DUTY_W-1:0]        duty_max;
     logic                     boost_enable;

@@ -1,14 +1,12 @@
 // One rail of the compensator: sample hold, product sequence, accumulation, clamps and on-time
 //
 // An accepted sample starts an update as soon as the rail is free and otherwise waits in a
-// one-deep hold. The update scales the error by the gain of its driving count in three stages,
-// issues b0 e'[n] in the next own MAC slot and then the six terms of the next partial sum, one per
-// own slot. Products come back tagged and are added in issue order, b0 e'[n] into the output and
-// the rest into the next partial. The output goes through the history clamp, boost and duty clamp
-// and reaches the trace together with its on-time. The first sample of a soft start also presets
-// the first partial and the output history to clamp((v * VIN_GAIN) >> 12) << 14, formed in a
-// small multiplier of the rail's own. After a change of gain the history clamp gets a headroom
-// below DMIN, while the duty keeps the clamp at DMIN.
+// one-deep hold. The update scales its error at the gain of the output before for b0 and at its
+// own gain for the history, then issues b0 f[n] and the six terms of the next partial sum, one per
+// own MAC slot. The duty comes from the clamped output, while in run the history takes the output
+// unclamped, or the partial sum when the output lies beyond a limit in the direction of its error.
+// At a change of gain a small pipeline of the rail's own rescales the history about a level R
+// before each value is read again.
 module nvr_comp_rail
   import nvr_pkg::*;
   import nvr_comp_pkg::*;
@@ -48,6 +46,7 @@ module nvr_comp_rail
 );
 
   localparam int ERR_CALC_W = ERR_W + 2;
+  localparam int LEVEL_SUM_W = ERR_W + 1;
   localparam int MAG_W = ERR_W + 1;
   localparam int SHIFTED_W = MAG_W + (1 << BOOST_SHIFT_W) - 1;
   localparam int DUTY_SUM_W = BOOST_W + 1;
@@ -75,23 +74,33 @@ module nvr_comp_rail
       .o_droop        (droop)
   );
 
-  // Error, latched with the gain and the settings it will be computed with
+  // Error, latched with the sample, gain, count and settings it will be computed with
   logic signed  [ERR_CALC_W-1:0] error_calc;
   logic                          error_fits;
   logic         [    GAIN_W-1:0] gain;
+  logic         [   COUNT_W-1:0] count;
   comp_sample_t                  sample;
-
-  nvr_comp_gain_table u_gain_table (
-      .i_count(i_drive_count),
-      .o_gain (gain)
-  );
 
   assign error_calc = ERR_CALC_W'(i_target) - ERR_CALC_W'(droop) - ERR_CALC_W'(i_vsample);
 
   assign error_fits = (&error_calc[ERR_CALC_W-1:ERR_W-1]) || !(|error_calc[ERR_CALC_W-1:ERR_W-1]);
 
   always_comb begin
+    if (i_drive_count == '0) begin
+      count = COUNT_W'(1);
+    end else if (i_drive_count > COUNT_W'(MAX_PHASES)) begin
+      count = COUNT_W'(MAX_PHASES);
+    end else begin
+      count = i_drive_count;
+    end
+  end
+
+  always_comb begin
     sample.gain            = gain;
+    sample.count           = count;
+    sample.vsample         = i_vsample;
+    sample.vin_gain        = preset_gain(i_rail_cfg.vin_gain);
+    sample.soft_start      = i_rail_state == RAIL_SOFT_START;
     sample.duty_min        = i_rail_cfg.duty_min;
     sample.duty_max        = i_rail_cfg.duty_max;
     sample.boost_enable    = i_rail_cfg.boost_enable;
@@ -226,28 +235,92 @@ module nvr_comp_rail
     end
   end
 
-  // Error normalization from the start, held until the next start
-  logic                    scaled_valid;
-  logic signed [ERR_W-1:0] scaled_error;
+  // Change of gain against the last update that started
+  //
+  // The first start after the rail begins accepting samples is the first sample of a soft start,
+  // never a held one and never a change. The ratio is looked up from two registered counts in the
+  // cycle after the start, well ahead of the first rescale product.
+  logic               first_r;
+  logic               change;
+  logic               change_r;
+  logic [ GAIN_W-1:0] last_gain_r;
+  logic [COUNT_W-1:0] last_count_r;
+  logic [COUNT_W-1:0] count_before_r;
+  logic [RATIO_W-1:0] ratio;
+  logic [RATIO_W-1:0] ratio_r;
+
+  nvr_comp_gain_table u_gain_table (
+      .i_count       (i_drive_count),
+      .o_gain        (gain),
+      .i_count_before(count_before_r),
+      .i_count_after (cur_r.count),
+      .o_ratio       (ratio)
+  );
+
+  assign change = !first_r && (start_sample.count != last_count_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      first_r        <= 1'b1;
+      change_r       <= 1'b0;
+      last_gain_r    <= '0;
+      last_count_r   <= '0;
+      count_before_r <= '0;
+      ratio_r        <= '0;
+    end else begin
+      ratio_r <= ratio;
+      if (start) begin
+        first_r        <= 1'b0;
+        change_r       <= change;
+        last_gain_r    <= start_sample.gain;
+        last_count_r   <= start_sample.count;
+        count_before_r <= last_count_r;
+      end
+    end
+  end
+
+  // Error normalization, f[n] at the last gain from the start and e'[n] at the sample's own gain
+  // one cycle later. Both are held until the next start.
+  logic                     started_r;
+  logic        [GAIN_W-1:0] pass_gain;
+  logic                     output_error_valid;
+  logic signed [NORM_W-1:0] output_error;
+  logic                     history_error_valid;
+  logic signed [NORM_W-1:0] history_error;
+
+  assign pass_gain = start ? (first_r ? start_sample.gain : last_gain_r) : cur_r.gain;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      started_r <= 1'b0;
+    end else begin
+      started_r <= start;
+    end
+  end
 
   nvr_comp_gain u_gain (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(!accept),
-      .i_valid(start),
-      .i_error(start_sample.error),
-      .i_gain (start_sample.gain),
-      .o_valid(scaled_valid),
-      .o_error(scaled_error)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (!accept),
+      .i_valid        (start),
+      .i_repeat       (started_r),
+      .i_error        (start_sample.error),
+      .i_gain         (pass_gain),
+      .o_output_valid (output_error_valid),
+      .o_output_error (output_error),
+      .o_history_valid(history_error_valid),
+      .o_history_error(history_error)
   );
 
   logic shift_history;
 
-  // Soft-start preset
+  // Preset and level multiply
   //
-  // The first start after the rail begins accepting samples is the first sample of the soft
-  // start, never a held one. Its 12 by 16 multiply, clamp and partial load take six cycles, and
-  // the b0 product of that update is added nine cycles after the start at the earliest.
+  // Every update runs a 12 by 16 multiply of the rail's own in four stages from the cycle after its
+  // start. The first update of a soft start forms the preset duty from v, every later one the level
+  // R from T - D, so R is registered five cycles after the start. We take T - D as e + v, which is
+  // exact because e never saturates for 12-bit codes, to keep a second subtract of the target off
+  // the error path in the hand-over cycle.
   localparam int PRESET_SLICE_W = 4;
   localparam int PRESET_SLICES = VIN_GAIN_W / PRESET_SLICE_W;
   localparam int PRESET_PART_W = VCODE_W + PRESET_SLICE_W;
@@ -256,9 +329,12 @@ module nvr_comp_rail
   localparam int PRESET_PRODUCT_W = VCODE_W + VIN_GAIN_W;
   localparam int PRESET_STAGES = 4;
 
-  logic                                               first_r;
   logic                                               preset_start;
+  logic                                               preset_update_r;
+  logic signed [  LEVEL_SUM_W-1:0]                    level_sum;
+  logic        [      VCODE_W-1:0]                    level_code;
   logic        [PRESET_STAGES-1:0]                    preset_valid_r;
+  logic        [PRESET_STAGES-1:0]                    preset_first_r;
   logic        [      VCODE_W-1:0]                    preset_code_r;
   logic        [   VIN_GAIN_W-1:0]                    preset_gain_r;
   logic        [PRESET_SLICES-1:0][PRESET_PART_W-1:0] preset_part_r;
@@ -266,34 +342,38 @@ module nvr_comp_rail
   logic        [       DUTY_W-1:0]                    preset_raw;
   logic        [       DUTY_W-1:0]                    preset_raw_r;
   logic        [       DUTY_W-1:0]                    preset_duty;
+  logic                                               preset_done;
+  logic                                               level_done;
   logic signed [        ACC_W-1:0]                    y0_r;
   logic                                               preset_load_r;
   logic                                               y1_preset_r;
   logic                                               y2_preset_r;
+  logic signed [        ACC_W-1:0]                    level_r;
+  logic        [    AVERAGE_W-1:0]                    average_r;
 
   assign preset_start = start && first_r;
+  assign level_sum    = LEVEL_SUM_W'(cur_r.error) + $signed(LEVEL_SUM_W'(cur_r.vsample));
+  assign level_code   = level_sum[LEVEL_SUM_W-1] ? '0 : level_sum[VCODE_W-1:0];
+  assign preset_done  = preset_valid_r[PRESET_STAGES-1] && preset_first_r[PRESET_STAGES-1];
+  assign level_done   = preset_valid_r[PRESET_STAGES-1] && !preset_first_r[PRESET_STAGES-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
-      first_r <= 1'b1;
-    end else if (start) begin
-      first_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !accept) begin
+      preset_update_r <= 1'b0;
       preset_valid_r <= '0;
-      preset_code_r  <= '0;
-      preset_gain_r  <= '0;
-      preset_part_r  <= '0;
-      preset_pair_r  <= '0;
-      preset_raw_r   <= '0;
+      preset_first_r <= '0;
+      preset_code_r <= '0;
+      preset_gain_r <= '0;
+      preset_part_r <= '0;
+      preset_pair_r <= '0;
+      preset_raw_r <= '0;
     end else begin
-      preset_valid_r <= {preset_valid_r[PRESET_STAGES-2:0], preset_start};
-      if (preset_start) begin
-        preset_code_r <= i_vsample;
-        preset_gain_r <= preset_gain(i_rail_cfg.vin_gain);
+      preset_update_r <= preset_start;
+      preset_valid_r  <= {preset_valid_r[PRESET_STAGES-2:0], started_r};
+      preset_first_r  <= {preset_first_r[PRESET_STAGES-2:0], preset_update_r};
+      if (started_r) begin
+        preset_code_r <= preset_update_r ? cur_r.vsample : level_code;
+        preset_gain_r <= cur_r.vin_gain;
       end
       if (preset_valid_r[0]) begin
         for (int slice = 0; slice < PRESET_SLICES; slice++) begin
@@ -327,95 +407,35 @@ module nvr_comp_rail
     end
   end
 
-  // Y0 stays in place of the two history outputs until real outputs have shifted in
+  // Level of the rescale, from the duty average when VIN_GAIN is not legal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
-      y0_r          <= '0;
-      preset_load_r <= 1'b0;
-      y1_preset_r   <= 1'b0;
-      y2_preset_r   <= 1'b0;
-    end else begin
-      preset_load_r <= preset_valid_r[PRESET_STAGES-1];
-      if (preset_valid_r[PRESET_STAGES-1]) begin
-        y0_r <= $signed(ACC_W'({preset_duty, {DUTY_SHIFT{1'b0}}}));
-      end
-      if (preset_start) begin
-        y1_preset_r <= 1'b1;
-        y2_preset_r <= 1'b1;
-      end else if (shift_history) begin
-        y1_preset_r <= 1'b0;
-        y2_preset_r <= y1_preset_r;
+      level_r <= '0;
+    end else if (level_done) begin
+      if (cur_r.vin_gain != '0) begin
+        level_r <= $signed(ACC_W'({preset_raw_r, {DUTY_SHIFT{1'b0}}}));
+      end else begin
+        level_r <= $signed(ACC_W'({average_r, {LEVEL_SHIFT{1'b0}}}));
       end
     end
   end
 
-  // Headroom after a gain change
-  //
-  // We form the history floor at the update start and register it with the sample, so the clamp
-  // stage compares the output with a flop as it does with the limits. Both candidate floors are
-  // subtracted in parallel with the gain compare, which only selects one.
-  logic                           window_open;
-  logic        [      GAIN_W-1:0] last_gain_r;
-  logic        [    WINDOW_W-1:0] window_r;
-  logic        [    WINDOW_W-1:0] window_nxt;
-  logic        [  HEADROOM_W-1:0] headroom_r;
-  logic        [  HEADROOM_W-1:0] headroom_kept;
-  logic        [  HEADROOM_W-1:0] headroom_nxt;
-  logic signed [FLOOR_DIFF_W-1:0] floor_window;
-  logic signed [FLOOR_DIFF_W-1:0] floor_kept;
-  logic signed [       ACC_W-1:0] floor_nxt;
-  logic signed [       ACC_W-1:0] floor_r;
-
-  assign window_open = start && !first_r && (start_sample.gain != last_gain_r);
-
-  always_comb begin
-    if (window_r != '0) begin
-      headroom_kept = HEADROOM_W'(HEADROOM_MAX);
-    end else if (headroom_r > HEADROOM_W'(HEADROOM_STEP)) begin
-      headroom_kept = headroom_r - HEADROOM_W'(HEADROOM_STEP);
-    end else begin
-      headroom_kept = '0;
-    end
-  end
-
-  always_comb begin
-    if (window_open) begin
-      window_nxt = WINDOW_W'(WINDOW_OUTPUTS - 1);
-    end else if (window_r != '0) begin
-      window_nxt = window_r - WINDOW_W'(1);
-    end else begin
-      window_nxt = '0;
-    end
-  end
-
-  assign headroom_nxt = window_open ? HEADROOM_W'(HEADROOM_MAX) : headroom_kept;
-  assign floor_window = $signed({2'b00, start_sample.duty_min}) - FLOOR_DIFF_W'(HEADROOM_MAX);
-  assign floor_kept = $signed({2'b00, start_sample.duty_min}) - $signed({3'b000, headroom_kept});
-  assign floor_nxt = ACC_W'(window_open ? floor_window : floor_kept) <<< DUTY_SHIFT;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !accept) begin
-      last_gain_r <= '0;
-      window_r    <= '0;
-      headroom_r  <= '0;
-      floor_r     <= '0;
-    end else if (start) begin
-      last_gain_r <= start_sample.gain;
-      window_r    <= window_nxt;
-      headroom_r  <= headroom_nxt;
-      floor_r     <= floor_nxt;
-    end
-  end
+  // History registers and the rescale write-back
+  logic                       frozen_r;
+  logic signed   [NORM_W-1:0] error1_r;
+  logic signed   [NORM_W-1:0] error2_r;
+  logic signed   [ ACC_W-1:0] y1_r;
+  logic signed   [ ACC_W-1:0] y2_r;
+  logic signed   [ ACC_W-1:0] history_r;
+  logic                       rescale_write;
+  rescale_dest_e              rescale_write_dest;
+  logic signed   [NORM_W-1:0] rescaled_error;
+  logic signed   [ ACC_W-1:0] rescaled_output;
 
   // Product selection
-  logic        [STEP_W-2:0] issue_index;
-  logic                     issue_bank;
-  logic signed [ ERR_W-1:0] issue_error;
-  logic signed [ ERR_W-1:0] error1_r;
-  logic signed [ ERR_W-1:0] error2_r;
-  logic signed [ ACC_W-1:0] y1_r;
-  logic signed [ ACC_W-1:0] y2_r;
-  logic signed [ ACC_W-1:0] history_r;
+  logic          [STEP_W-2:0] issue_index;
+  logic                       issue_bank;
+  logic signed   [NORM_W-1:0] issue_error;
 
   assign issue_index   = step_r[STEP_W-1:1] - (STEP_W - 1)'(FIRST_ISSUE_STEP / 2);
   assign o_issue_valid = active_r && (step_r >= STEP_W'(FIRST_ISSUE_STEP)) && !step_r[0];
@@ -426,10 +446,10 @@ module nvr_comp_rail
     issue_bank  = pend_bank_now;
     case (o_issue_op)
       OP_B0: begin
-        issue_error = scaled_error;
+        issue_error = output_error;
         issue_bank  = cur_bank_r;
       end
-      OP_B1:   issue_error = scaled_error;
+      OP_B1:   issue_error = history_error;
       OP_B2:   issue_error = error1_r;
       OP_B3:   issue_error = error2_r;
       default: issue_error = '0;
@@ -441,12 +461,39 @@ module nvr_comp_rail
       OP_A2:   o_issue_operand = y1_preset_r ? y0_r : y1_r;
       OP_A3:   o_issue_operand = y2_preset_r ? y0_r : y2_r;
       OP_A1:   o_issue_operand = history_r;
-      default: o_issue_operand = {issue_error, {ERR_SHIFT{1'b0}}};
+      default: o_issue_operand = {issue_error, {(ACC_W - NORM_W) {1'b0}}};
     endcase
     o_issue_coef = i_coef[issue_bank][coef_index(o_issue_op)];
   end
 
-  // History, shifted when a1 y[n] issues
+  // Y0 stays in place of the two history outputs until real outputs have shifted in or a rescale
+  // has written it back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      y0_r          <= '0;
+      preset_load_r <= 1'b0;
+      y1_preset_r   <= 1'b0;
+      y2_preset_r   <= 1'b0;
+    end else begin
+      preset_load_r <= preset_done;
+      if (preset_done) begin
+        y0_r <= $signed(ACC_W'({preset_duty, {DUTY_SHIFT{1'b0}}}));
+      end
+      if (preset_start) begin
+        y1_preset_r <= 1'b1;
+        y2_preset_r <= 1'b1;
+      end else if (shift_history) begin
+        y1_preset_r <= 1'b0;
+        y2_preset_r <= y1_preset_r;
+      end else if (rescale_write && (rescale_write_dest == RESCALE_Y1)) begin
+        y1_preset_r <= 1'b0;
+      end else if (rescale_write && (rescale_write_dest == RESCALE_Y2)) begin
+        y2_preset_r <= 1'b0;
+      end
+    end
+  end
+
+  // History, shifted when a1 y[n] issues. A frozen output enters with a zero error.
   assign shift_history = o_issue_valid && (o_issue_op == OP_A1);
 
   always_ff @(posedge i_clk) begin
@@ -456,10 +503,18 @@ module nvr_comp_rail
       y1_r     <= '0;
       y2_r     <= '0;
     end else if (shift_history) begin
-      error1_r <= scaled_error;
+      error1_r <= frozen_r ? '0 : history_error;
       error2_r <= error1_r;
       y1_r     <= history_r;
       y2_r     <= y1_r;
+    end else if (rescale_write) begin
+      case (rescale_write_dest)
+        RESCALE_ERROR1: error1_r <= rescaled_error;
+        RESCALE_ERROR2: error2_r <= rescaled_error;
+        RESCALE_Y1:     y1_r <= rescaled_output;
+        RESCALE_Y2:     y2_r <= rescaled_output;
+        default:        ;
+      endcase
     end
   end
 
@@ -467,7 +522,7 @@ module nvr_comp_rail
   //
   // We register each product before the saturating add so that the 33-bit adder starts at a flop.
   // This costs the duty one cycle, and the partial is still complete a cycle before the next b0
-  // product is added.
+  // product is added. A frozen output starts the next partial from 0 instead of b1 e'[n].
   logic                    product_valid_r;
   mac_op_e                 product_op_r;
   logic signed [ACC_W-1:0] product_r;
@@ -505,7 +560,7 @@ module nvr_comp_rail
       end else if (product_valid_r) begin
         case (product_op_r)
           OP_B0:   output_r <= sat_add(partial_r, product_r);
-          OP_B1:   partial_r <= product_r;
+          OP_B1:   partial_r <= frozen_r ? '0 : product_r;
           default: partial_r <= sat_add(partial_r, product_r);
         endcase
       end
@@ -551,16 +606,22 @@ module nvr_comp_rail
     end
   end
 
-  // History clamp, then boost and duty clamp
+  // Output clamp and history, then boost and duty clamp
   //
   // Both clamps are min(max(x, lo), hi). We compare x with both limits and the limits with each
   // other in parallel rather than clamping twice in series, which would not fit one cycle.
   //
-  // The history takes the headroom floor, but the duty is clamped at DMIN as before. We clamp the
-  // output twice side by side, so the duty needs no second max in series and keeps its latency.
+  // The duty always takes the clamped output. In run the history takes the output as it is,
+  // unless it lies beyond a limit in the direction of f, and then the partial, which still holds
+  // p[n] in this cycle. Soft start and crossed limits keep the clamped output in the history.
   logic signed [     ACC_W-1:0] y_min;
   logic signed [     ACC_W-1:0] y_max;
   logic                         limits_crossed;
+  logic                         below_min;
+  logic                         above_max;
+  logic                         error_negative;
+  logic                         error_positive;
+  logic                         freeze;
   logic signed [     ACC_W-1:0] y_nxt;
   logic signed [     ACC_W-1:0] y_r;
   logic signed [     ACC_W-1:0] history_nxt;
@@ -573,24 +634,29 @@ module nvr_comp_rail
   assign y_min          = $signed(ACC_W'({cur_r.duty_min, {DUTY_SHIFT{1'b0}}}));
   assign y_max          = $signed(ACC_W'({cur_r.duty_max, {DUTY_SHIFT{1'b0}}}));
   assign limits_crossed = cur_r.duty_min > cur_r.duty_max;
+  assign below_min      = output_r < y_min;
+  assign above_max      = output_r > y_max;
+  assign error_negative = output_error[NORM_W-1];
+  assign error_positive = !output_error[NORM_W-1] && (output_error != '0);
 
   always_comb begin
-    if (output_r < y_min) begin
+    if (below_min) begin
       y_nxt = limits_crossed ? y_max : y_min;
-    end else if (output_r > y_max) begin
+    end else if (above_max) begin
       y_nxt = y_max;
     end else begin
       y_nxt = output_r;
     end
   end
 
+  assign freeze = !limits_crossed && !cur_r.soft_start
+               && ((below_min && error_negative) || (above_max && error_positive));
+
   always_comb begin
-    if (limits_crossed) begin
-      history_nxt = y_max;
-    end else if (output_r < floor_r) begin
-      history_nxt = floor_r;
-    end else if (output_r > y_max) begin
-      history_nxt = y_max;
+    if (limits_crossed || cur_r.soft_start) begin
+      history_nxt = y_nxt;
+    end else if (freeze) begin
+      history_nxt = partial_r;
     end else begin
       history_nxt = output_r;
     end
@@ -612,6 +678,7 @@ module nvr_comp_rail
     if (!i_rst_n || !accept) begin
       y_r          <= '0;
       history_r    <= '0;
+      frozen_r     <= 1'b0;
       y_valid_r    <= 1'b0;
       duty_r       <= '0;
       duty_valid_r <= 1'b0;
@@ -621,9 +688,154 @@ module nvr_comp_rail
       if (output_valid_r) begin
         y_r       <= y_nxt;
         history_r <= history_nxt;
+        frozen_r  <= freeze;
+      end else if (rescale_write && (rescale_write_dest == RESCALE_HISTORY)) begin
+        history_r <= rescaled_output;
       end
       if (y_valid_r) begin
         duty_r <= duty_nxt;
+      end
+    end
+  end
+
+  // History rescale at a change of gain
+  //
+  // Each history value v becomes sat(R + (((v - R) * r + 2048) >>> 12)), with R = 0 and a 24-bit
+  // saturation for the errors. One operand enters per cycle and passes the subtract, two 33 by 8
+  // products, their sum with R and the saturation, one stage each, so y[n] staged beside the
+  // history register is written back in time for the a1 issue.
+  localparam int RESCALE_STAGES = 4;
+  localparam int DIFF_W = ACC_W + 1;
+  localparam int RATIO_HALF_W = RATIO_W / 2;
+  localparam int HALF_PRODUCT_W = DIFF_W + RATIO_HALF_W + 1;
+  localparam int RESCALE_SUM_W = DIFF_W + RATIO_W + 1;
+  localparam int RESCALED_W = RESCALE_SUM_W - RATIO_FRAC;
+  localparam int RESCALE_SCHEDULE_W = 6;
+  localparam int RESCALE_ROUND = 1 << (RATIO_FRAC - 1);
+  localparam logic signed [NORM_W-1:0] NORM_MAX = {1'b0, {(NORM_W - 1) {1'b1}}};
+  localparam logic signed [NORM_W-1:0] NORM_MIN = {1'b1, {(NORM_W - 1) {1'b0}}};
+  localparam logic signed [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
+  localparam logic signed [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
+
+  logic          [RESCALE_SCHEDULE_W-1:0] rescale_schedule_r;
+  logic                                   rescale_issue;
+  rescale_dest_e                          rescale_dest;
+  logic signed   [             ACC_W-1:0] rescale_operand;
+  logic          [    RESCALE_STAGES-1:0] rescale_valid_r;
+  logic          [    RESCALE_STAGES-1:0] rescale_output_r;
+  rescale_dest_e [    RESCALE_STAGES-1:0] rescale_dest_r;
+  logic signed   [             ACC_W-1:0] rescale_value_r;
+  logic signed   [            DIFF_W-1:0] rescale_diff_r;
+  logic signed   [        RATIO_HALF_W:0] ratio_low;
+  logic signed   [        RATIO_HALF_W:0] ratio_high;
+  logic signed   [    HALF_PRODUCT_W-1:0] rescale_low_r;
+  logic signed   [    HALF_PRODUCT_W-1:0] rescale_high_r;
+  logic signed   [             ACC_W-1:0] rescale_level_r;
+  logic signed   [     RESCALE_SUM_W-1:0] rescale_sum;
+  logic signed   [        RESCALED_W-1:0] rescaled_r;
+  logic                                   rescaled_fits_output;
+  logic                                   rescaled_fits_error;
+
+  // Operands at s + 1, s + 2, s + 5 and s + 6, and y[n] from the clamp stage
+  always_comb begin
+    rescale_issue   = 1'b1;
+    rescale_dest    = RESCALE_HISTORY;
+    rescale_operand = history_nxt;
+    if (rescale_schedule_r[0]) begin
+      rescale_dest    = RESCALE_ERROR1;
+      rescale_operand = ACC_W'(error1_r);
+    end else if (rescale_schedule_r[1]) begin
+      rescale_dest    = RESCALE_ERROR2;
+      rescale_operand = ACC_W'(error2_r);
+    end else if (rescale_schedule_r[4]) begin
+      rescale_dest    = RESCALE_Y1;
+      rescale_operand = y1_preset_r ? y0_r : y1_r;
+    end else if (rescale_schedule_r[5]) begin
+      rescale_dest    = RESCALE_Y2;
+      rescale_operand = y2_preset_r ? y0_r : y2_r;
+    end else begin
+      rescale_issue = output_valid_r && change_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      rescale_schedule_r <= '0;
+      rescale_valid_r    <= '0;
+      rescale_output_r   <= '0;
+      rescale_dest_r     <= {RESCALE_STAGES{RESCALE_HISTORY}};
+    end else begin
+      rescale_schedule_r <= {rescale_schedule_r[RESCALE_SCHEDULE_W-2:0], start && change};
+      rescale_valid_r <= {rescale_valid_r[RESCALE_STAGES-2:0], rescale_issue};
+      rescale_output_r <= {
+        rescale_output_r[RESCALE_STAGES-2:0],
+        (rescale_dest != RESCALE_ERROR1) && (rescale_dest != RESCALE_ERROR2)
+      };
+      rescale_dest_r <= {rescale_dest_r[RESCALE_STAGES-2:0], rescale_dest};
+    end
+  end
+
+  assign ratio_low = $signed({1'b0, ratio_r[RATIO_HALF_W-1:0]});
+  assign ratio_high = $signed({1'b0, ratio_r[RATIO_W-1:RATIO_HALF_W]});
+  assign rescale_sum = RESCALE_SUM_W'(rescale_low_r)
+      + (RESCALE_SUM_W'(rescale_high_r) <<< RATIO_HALF_W)
+      + (RESCALE_SUM_W'(rescale_level_r) <<< RATIO_FRAC);
+
+  // Rescale data carries no reset, rescale_valid_r qualifies it
+  always_ff @(posedge i_clk) begin
+    rescale_value_r <= rescale_operand;
+    rescale_diff_r  <= rescale_output_r[0] ? DIFF_W'(rescale_value_r) - DIFF_W'(level_r)
+                                            : DIFF_W'(rescale_value_r);
+    rescale_low_r <= rescale_diff_r * ratio_low + HALF_PRODUCT_W'(RESCALE_ROUND);
+    rescale_high_r <= rescale_diff_r * ratio_high;
+    rescale_level_r <= rescale_output_r[1] ? level_r : '0;
+    rescaled_r <= RESCALED_W'(rescale_sum >>> RATIO_FRAC);
+  end
+
+  assign rescaled_fits_output = (&rescaled_r[RESCALED_W-1:ACC_W-1])
+                             || !(|rescaled_r[RESCALED_W-1:ACC_W-1]);
+  assign rescaled_fits_error = (&rescaled_r[RESCALED_W-1:NORM_W-1])
+                            || !(|rescaled_r[RESCALED_W-1:NORM_W-1]);
+
+  always_comb begin
+    if (rescaled_fits_output) begin
+      rescaled_output = rescaled_r[ACC_W-1:0];
+    end else begin
+      rescaled_output = rescaled_r[RESCALED_W-1] ? ACC_MIN : ACC_MAX;
+    end
+    if (rescaled_fits_error) begin
+      rescaled_error = rescaled_r[NORM_W-1:0];
+    end else begin
+      rescaled_error = rescaled_r[RESCALED_W-1] ? NORM_MIN : NORM_MAX;
+    end
+  end
+
+  assign rescale_write      = rescale_valid_r[RESCALE_STAGES-1];
+  assign rescale_write_dest = rescale_dest_r[RESCALE_STAGES-1];
+
+  // Duty average, A += ((d << 10) - A) >>> 8 in two steps from the traced duty
+  localparam int AVERAGE_STEP_W = AVERAGE_W + 1 - AVERAGE_SHIFT;
+
+  logic signed [       AVERAGE_W:0] average_diff;
+  logic                             average_step_valid_r;
+  logic signed [AVERAGE_STEP_W-1:0] average_step_r;
+
+  assign average_diff = $signed({1'b0, duty_r, {AVERAGE_FRAC{1'b0}}}) - $signed({1'b0, average_r});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      average_r            <= '0;
+      average_step_valid_r <= 1'b0;
+      average_step_r       <= '0;
+    end else begin
+      average_step_valid_r <= duty_valid_r;
+      if (duty_valid_r) begin
+        average_step_r <= AVERAGE_STEP_W'(average_diff >>> AVERAGE_SHIFT);
+      end
+      if (preset_done) begin
+        average_r <= {preset_duty, {AVERAGE_FRAC{1'b0}}};
+      end else if (average_step_valid_r) begin
+        average_r <= AVERAGE_W'($signed({1'b0, average_r}) + (AVERAGE_W + 1)'(average_step_r));
       end
     end
   end
@@ -734,25 +946,36 @@ module nvr_comp_rail
     end
   end
 
-  // The normalized error is ready for the b0 issue
-  logic scaled_ready_r;
+  // Both normalized errors are ready for their issues
+  logic output_ready_r;
+  logic history_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
-      scaled_ready_r <= 1'b0;
+      output_ready_r  <= 1'b0;
+      history_ready_r <= 1'b0;
     end else if (start) begin
-      scaled_ready_r <= 1'b0;
-    end else if (scaled_valid) begin
-      scaled_ready_r <= 1'b1;
+      output_ready_r  <= 1'b0;
+      history_ready_r <= 1'b0;
+    end else begin
+      output_ready_r  <= output_ready_r || output_error_valid;
+      history_ready_r <= history_ready_r || history_error_valid;
     end
   end
 
-  property p_scaled_ready;
+  property p_output_error_ready;
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_issue_valid && (o_issue_op == OP_B0) |-> scaled_valid || scaled_ready_r;
+    o_issue_valid && (o_issue_op == OP_B0) |-> output_error_valid || output_ready_r;
   endproperty
-  a_scaled_ready :
-  assert property (p_scaled_ready);
+  a_output_error_ready :
+  assert property (p_output_error_ready);
+
+  property p_history_error_ready;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_issue_valid && (o_issue_op == OP_B1)) || shift_history |-> history_ready_r;
+  endproperty
+  a_history_error_ready :
+  assert property (p_history_error_ready);
 
   // Products only in own slots
   property p_own_slot;
@@ -1028,7 +1251,7 @@ module nvr_comp_rail
   a_preset_value :
   assert property (p_preset_value);
 
-  // Traced duty against the clamp at DMIN of the same output, boost included
+  // Traced duty against the clamp of the same output, boost included
   logic signed [ ACC_W-1:0]             check_low;
   logic signed [ ACC_W-1:0]             check_clamped;
   logic signed [ ACC_W-1:0]             check_clamped_r;
@@ -1059,94 +1282,349 @@ module nvr_comp_rail
     end
   end
 
-  property p_duty_without_headroom;
+  property p_duty_clamped;
     @(posedge i_clk) disable iff (!i_rst_n)
     o_duty_valid |-> check_trace_valid_r[2] && (o_duty == check_trace_r[2]);
   endproperty
-  a_duty_without_headroom :
-  assert property (p_duty_without_headroom);
+  a_duty_clamped :
+  assert property (p_duty_clamped);
 
-  // History within the headroom, and at DMIN or above without one
-  int check_history;
-  int check_history_min;
+  // Change of gain by the gain values, and both normalized errors with a plain multiply
+  function automatic logic signed [NORM_W-1:0] check_normalize(input logic signed [ERR_W-1:0] value,
+                                                               input logic [GAIN_W-1:0] scale);
+    longint scaled;
+    scaled = (longint'(value) * longint'(scale) + 64'sd8) >>> (GAIN_FRAC - NORM_FRAC);
+    if (scaled > longint'(NORM_MAX)) begin
+      return NORM_MAX;
+    end else if (scaled < longint'(NORM_MIN)) begin
+      return NORM_MIN;
+    end
+    return NORM_W'(scaled);
+  endfunction
 
-  assign check_history = int'(history_r);
-  assign check_history_min = (int'(cur_r.duty_min) - HEADROOM_MAX) * (1 << DUTY_SHIFT);
-
-  property p_history_floor;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    y_valid_r && !limits_crossed |-> (check_history >= check_history_min)
-        && ((headroom_r != '0) || (history_r >= y_min));
-  endproperty
-  a_history_floor :
-  assert property (p_history_floor);
-
-  // Window openings and the headroom of every started output
-  logic                  check_started_r;
-  logic [    GAIN_W-1:0] check_last_gain_r;
-  logic                  check_opened_r;
-  logic                  check_update_r;
-  logic [           4:0] check_since_open_r;
-  logic [HEADROOM_W-1:0] check_headroom_r;
-  int                    check_decayed;
+  logic                     check_started_r;
+  logic                     check_update_r;
+  logic                     check_change_r;
+  logic        [GAIN_W-1:0] check_last_gain_r;
+  logic signed [ ERR_W-1:0] check_error_r;
+  logic        [GAIN_W-1:0] check_output_gain_r;
+  logic        [GAIN_W-1:0] check_history_gain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
-      check_started_r    <= 1'b0;
-      check_last_gain_r  <= '0;
-      check_opened_r     <= 1'b0;
-      check_update_r     <= 1'b0;
-      check_since_open_r <= '1;
-      check_headroom_r   <= '0;
+      check_started_r      <= 1'b0;
+      check_update_r       <= 1'b0;
+      check_change_r       <= 1'b0;
+      check_last_gain_r    <= '0;
+      check_error_r        <= '0;
+      check_output_gain_r  <= '0;
+      check_history_gain_r <= '0;
     end else begin
-      check_opened_r   <= window_open;
-      check_update_r   <= start;
-      check_headroom_r <= headroom_r;
+      check_update_r <= start;
       if (start) begin
-        check_started_r   <= 1'b1;
-        check_last_gain_r <= start_sample.gain;
-        if (window_open) begin
-          check_since_open_r <= '0;
-        end else if (check_since_open_r != '1) begin
-          check_since_open_r <= check_since_open_r + 5'd1;
-        end
+        check_started_r      <= 1'b1;
+        check_change_r       <= check_started_r && (start_sample.gain != check_last_gain_r);
+        check_last_gain_r    <= start_sample.gain;
+        check_error_r        <= start_sample.error;
+        check_output_gain_r  <= check_started_r ? check_last_gain_r : start_sample.gain;
+        check_history_gain_r <= start_sample.gain;
       end
     end
   end
 
-  property p_window_open;
+  property p_change_flag;
+    @(posedge i_clk) disable iff (!i_rst_n) check_update_r |-> change_r == check_change_r;
+  endproperty
+  a_change_flag :
+  assert property (p_change_flag);
+
+  property p_output_error_value;
     @(posedge i_clk) disable iff (!i_rst_n)
-    window_open == (start && check_started_r && (start_sample.gain != check_last_gain_r));
+    o_issue_valid && (o_issue_op == OP_B0)
+    |-> issue_error == check_normalize(
+        check_error_r, check_output_gain_r
+    );
   endproperty
-  a_window_open :
-  assert property (p_window_open);
+  a_output_error_value :
+  assert property (p_output_error_value);
 
-  property p_headroom_rise;
-    @(posedge i_clk) disable iff (!i_rst_n) (headroom_r > check_headroom_r) |-> check_opened_r;
-  endproperty
-  a_headroom_rise :
-  assert property (p_headroom_rise);
-
-  assign check_decayed = (int'(check_headroom_r) > HEADROOM_STEP)
-      ? int'(check_headroom_r) - HEADROOM_STEP : 0;
-
-  property p_headroom_value;
+  property p_history_error_value;
     @(posedge i_clk) disable iff (!i_rst_n)
-    check_update_r |-> (check_since_open_r < 5'(WINDOW_OUTPUTS))
-        ? (headroom_r == HEADROOM_W'(HEADROOM_MAX)) : (int'(headroom_r) == check_decayed);
+    o_issue_valid && (o_issue_op == OP_B1)
+    |-> issue_error == check_normalize(
+        check_error_r, check_history_gain_r
+    );
   endproperty
-  a_headroom_value :
-  assert property (p_headroom_value);
+  a_history_error_value :
+  assert property (p_history_error_value);
 
-  int check_floor;
+  // History of every output against the rule
+  longint                  check_u;
+  longint                  check_lo;
+  longint                  check_hi;
+  longint                  check_f;
+  logic                    check_frozen;
+  longint                  check_history;
+  logic                    check_frozen_r;
+  logic                    check_history_valid_r;
+  longint                  check_history_r;
+  logic signed [ACC_W-1:0] check_partial_r;
 
-  assign check_floor = (int'(cur_r.duty_min) - int'(headroom_r)) * (1 << DUTY_SHIFT);
+  always_comb begin
+    check_u = longint'(output_r);
+    check_lo = longint'(cur_r.duty_min) * (longint'(1) << DUTY_SHIFT);
+    check_hi = longint'(cur_r.duty_max) * (longint'(1) << DUTY_SHIFT);
+    check_f = longint'(output_error);
+    check_frozen = (cur_r.duty_min <= cur_r.duty_max) && !cur_r.soft_start
+        && (((check_u < check_lo) && (check_f < 0)) || ((check_u > check_hi) && (check_f > 0)));
+    if (cur_r.duty_min > cur_r.duty_max) begin
+      check_history = check_hi;
+    end else if (cur_r.soft_start) begin
+      check_history = (check_u < check_lo) ? check_lo : ((check_u > check_hi) ? check_hi : check_u);
+    end else if (check_frozen) begin
+      check_history = longint'(check_partial_r);
+    end else begin
+      check_history = check_u;
+    end
+  end
 
-  property p_floor_value;
-    @(posedge i_clk) disable iff (!i_rst_n) check_update_r |-> int'(floor_r) == check_floor;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      check_partial_r       <= '0;
+      check_frozen_r        <= 1'b0;
+      check_history_valid_r <= 1'b0;
+      check_history_r       <= '0;
+    end else begin
+      if (product_valid_r && (product_op_r == OP_B0)) begin
+        check_partial_r <= partial_r;
+      end
+      check_history_valid_r <= output_valid_r;
+      if (output_valid_r) begin
+        check_frozen_r  <= check_frozen;
+        check_history_r <= check_history;
+      end
+    end
+  end
+
+  property p_history_rule;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    check_history_valid_r
+    |-> (frozen_r == check_frozen_r) && (longint'(history_r) == check_history_r);
   endproperty
-  a_floor_value :
-  assert property (p_floor_value);
+  a_history_rule :
+  assert property (p_history_rule);
+
+  // A frozen output leaves p[n] in the history, starts the next partial from 0 and shifts in a
+  // zero error
+  logic                     check_b1_r;
+  logic signed [ ACC_W-1:0] check_b1_partial_r;
+  logic                     check_shift_r;
+  logic signed [NORM_W-1:0] check_shift_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      check_b1_r          <= 1'b0;
+      check_b1_partial_r  <= '0;
+      check_shift_r       <= 1'b0;
+      check_shift_error_r <= '0;
+    end else begin
+      check_b1_r          <= product_valid_r && (product_op_r == OP_B1);
+      check_b1_partial_r  <= check_frozen_r ? '0 : product_r;
+      check_shift_r       <= shift_history;
+      check_shift_error_r <= check_frozen_r ? '0 : history_error;
+    end
+  end
+
+  property p_frozen_history;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    check_history_valid_r && check_frozen_r |-> history_r == check_partial_r;
+  endproperty
+  a_frozen_history :
+  assert property (p_frozen_history);
+
+  property p_frozen_partial;
+    @(posedge i_clk) disable iff (!i_rst_n) check_b1_r |-> partial_r == check_b1_partial_r;
+  endproperty
+  a_frozen_partial :
+  assert property (p_frozen_partial);
+
+  property p_frozen_error;
+    @(posedge i_clk) disable iff (!i_rst_n) check_shift_r |-> error1_r == check_shift_error_r;
+  endproperty
+  a_frozen_error :
+  assert property (p_frozen_error);
+
+  // Level of every update after the first, from T - D of its own hand-over, and the duty average
+  longint check_hand_level;
+  longint check_hold_level_r;
+  longint check_start_level_r;
+  longint check_level_code;
+  longint check_level;
+  longint check_average;
+
+  assign check_hand_level = longint'(i_target) - longint'(droop);
+  assign check_level_code = (check_start_level_r > 0) ? check_start_level_r : 0;
+
+  always_ff @(posedge i_clk) begin
+    if (sample_in && (hold_valid_r || active_r)) begin
+      check_hold_level_r <= check_hand_level;
+    end
+    if (start) begin
+      check_start_level_r <= hold_valid_r ? check_hold_level_r : check_hand_level;
+    end
+  end
+
+  assign check_level = (cur_r.vin_gain != '0)
+      ? ((check_level_code * longint'(cur_r.vin_gain)) >>> VIN_GAIN_FRAC) <<< DUTY_SHIFT
+      : longint'(average_r) <<< LEVEL_SHIFT;
+  assign check_average = longint'(average_r)
+      + (((longint'(duty_r) <<< AVERAGE_FRAC) - longint'(average_r)) >>> AVERAGE_SHIFT);
+
+  logic         check_level_valid_r;
+  longint       check_level_r;
+  logic   [1:0] check_average_valid_r;
+  longint       check_average_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      check_level_valid_r   <= 1'b0;
+      check_level_r         <= '0;
+      check_average_valid_r <= '0;
+      check_average_r       <= '0;
+    end else begin
+      check_level_valid_r   <= level_done;
+      check_level_r         <= check_level;
+      check_average_valid_r <= {check_average_valid_r[0], duty_valid_r};
+      if (duty_valid_r) begin
+        check_average_r <= check_average;
+      end
+    end
+  end
+
+  property p_level_value;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    check_level_valid_r |-> longint'(level_r) == check_level_r;
+  endproperty
+  a_level_value :
+  assert property (p_level_value);
+
+  property p_average_update;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    check_average_valid_r[1] |-> longint'(average_r) == check_average_r;
+  endproperty
+  a_average_update :
+  assert property (p_average_update);
+
+  property p_average_preset;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    preset_load_r |-> average_r == AVERAGE_W'(y0_r >>> LEVEL_SHIFT);
+  endproperty
+  a_average_preset :
+  assert property (p_average_preset);
+
+  // Every rescaled value against the rule, computed here with a plain multiply from the staged
+  // operand, written once per change and before the issue that reads it
+  logic signed   [RESCALE_STAGES-1:1][ACC_W-1:0] check_rescale_value_r;
+  longint                                        check_rescale_level;
+  longint                                        check_rescale_total;
+  longint                                        check_rescale_result;
+  logic                                          check_rescale_write_r;
+  rescale_dest_e                                 check_rescale_dest_r;
+  longint                                        check_rescale_result_r;
+  logic          [               4:0]            check_rescaled_r;
+  logic                                          check_issue_rescaled;
+  logic signed   [         ACC_W-1:0]            check_rescale_register;
+
+  always_comb begin
+    check_rescale_level = rescale_output_r[RESCALE_STAGES-1] ? longint'(level_r) : 0;
+    check_rescale_total = check_rescale_level +
+        (((longint'($signed(check_rescale_value_r[RESCALE_STAGES-1])) - check_rescale_level) *
+          longint'(ratio_r) + (longint'(1) <<< (RATIO_FRAC - 1))) >>> RATIO_FRAC);
+    if (rescale_output_r[RESCALE_STAGES-1]) begin
+      check_rescale_result = (check_rescale_total > longint'(ACC_MAX)) ? longint'(ACC_MAX)
+          : ((check_rescale_total < longint'(ACC_MIN)) ? longint'(ACC_MIN) : check_rescale_total);
+    end else begin
+      check_rescale_result = (check_rescale_total > longint'(NORM_MAX)) ? longint'(NORM_MAX)
+          : ((check_rescale_total < longint'(NORM_MIN)) ? longint'(NORM_MIN) : check_rescale_total);
+    end
+  end
+
+  always_comb begin
+    case (check_rescale_dest_r)
+      RESCALE_ERROR1: check_rescale_register = ACC_W'(error1_r);
+      RESCALE_ERROR2: check_rescale_register = ACC_W'(error2_r);
+      RESCALE_Y1:     check_rescale_register = y1_r;
+      RESCALE_Y2:     check_rescale_register = y2_r;
+      default:        check_rescale_register = history_r;
+    endcase
+  end
+
+  always_comb begin
+    case (o_issue_op)
+      OP_B2:   check_issue_rescaled = check_rescaled_r[RESCALE_ERROR1];
+      OP_B3:   check_issue_rescaled = check_rescaled_r[RESCALE_ERROR2];
+      OP_A2:   check_issue_rescaled = check_rescaled_r[RESCALE_Y1];
+      OP_A3:   check_issue_rescaled = check_rescaled_r[RESCALE_Y2];
+      OP_A1:   check_issue_rescaled = check_rescaled_r[RESCALE_HISTORY];
+      default: check_issue_rescaled = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      check_rescale_value_r  <= '0;
+      check_rescale_write_r  <= 1'b0;
+      check_rescale_dest_r   <= RESCALE_HISTORY;
+      check_rescale_result_r <= '0;
+      check_rescaled_r       <= '0;
+    end else begin
+      check_rescale_value_r  <= {check_rescale_value_r[RESCALE_STAGES-2:1], rescale_value_r};
+      check_rescale_write_r  <= rescale_write;
+      check_rescale_dest_r   <= rescale_write_dest;
+      check_rescale_result_r <= check_rescale_result;
+      if (start) begin
+        check_rescaled_r <= '0;
+      end else if (rescale_write) begin
+        check_rescaled_r[rescale_write_dest] <= 1'b1;
+      end
+    end
+  end
+
+  property p_rescale_value;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    check_rescale_write_r |-> longint'(check_rescale_register) == check_rescale_result_r;
+  endproperty
+  a_rescale_value :
+  assert property (p_rescale_value);
+
+  property p_rescale_staged_history;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    rescale_valid_r[0] && (rescale_dest_r[0] == RESCALE_HISTORY) |-> rescale_value_r == history_r;
+  endproperty
+  a_rescale_staged_history :
+  assert property (p_rescale_staged_history);
+
+  property p_rescale_once;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    rescale_write |-> check_change_r && !check_rescaled_r[rescale_write_dest];
+  endproperty
+  a_rescale_once :
+  assert property (p_rescale_once);
+
+  property p_rescale_before_issue;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && check_change_r |-> check_issue_rescaled;
+  endproperty
+  a_rescale_before_issue :
+  assert property (p_rescale_before_issue);
+
+  property p_rescale_write_apart;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    rescale_write |-> !shift_history && !preset_start
+        && ((rescale_write_dest != RESCALE_HISTORY) || !output_valid_r);
+  endproperty
+  a_rescale_write_apart :
+  assert property (p_rescale_write_apart);
 `endif
 
 endmodule
