@@ -285,6 +285,56 @@ fast_add_and_hold                      large, small  A sample 60 codes below the
                                                      to ``PHASE_MAX`` in one cycle, 5 to 12 cycles after its strobe,
                                                      and at light load the first shed comes after ``FAST_HOLD`` (20)
                                                      boundaries and within 5 more.
+load_step_as_shed_ends                 large, small  Rail 0 at 2 MHz with every phase of the build, the reset
+                                                     ``DUTY_LIMIT``, ``UV_COUNT`` 2 and ``FAST_LEVEL`` 40 sheds to
+                                                     one phase at 20 A. The voltage ADC answers 2 to 6 cycles after
+                                                     each request and the current ADCs strobe every 9 to 15 cycles.
+                                                     The load then steps to 20 A per phase in one cycle, 0, 1 or 2
+                                                     sample events after the last shed phase's enable falls or 3000
+                                                     cycles after it, each from reset. The fast add must fill the
+                                                     rail, and the output must stay within 1300 to 1800 codes with no
+                                                     fault and settle within 1%. The extremes of each step are
+                                                     printed.
+load_release_two_phases                large, small  The same rail and ADC timing with ``AUTO`` clear and
+                                                     ``PHASE_MAX`` 2, so two phases drive and ``Nd`` never changes,
+                                                     carries 60 A for 200 periods in run. The load is then released
+                                                     in one cycle to 0, 2 or 4 A, each from reset, and the output
+                                                     must stay within 1300 to 1800 codes with no fault and settle
+                                                     within 1%. The extremes after each release are printed.
+phase_level_toggle                     large, small  Rail 0 at 2 MHz with every phase of the build, ``VIN_GAIN`` for
+                                                     12 V, ``WAKE`` 0, ``DEBOUNCE`` 1 and the fast add off. The shed
+                                                     level (400, 25 A) lies above the add level (334, 20.9 A), so a
+                                                     load between two counts adds a phase at the lower count and
+                                                     sheds it again at the upper one. With these levels 240 A
+                                                     alternates between 11 and 12 phases and 115 A between 5 and 6 in
+                                                     the large build, and 69 A between 3 and 4 in the small one. Each
+                                                     pair starts from reset at its lower count and runs 100 periods
+                                                     at a constant load and 100 with the load moved by up to 4 A
+                                                     every 3 periods. The enables at the ports must stay on the pair
+                                                     and change at least 40 times in each stretch, and from the
+                                                     commit of ``AUTO`` the output must stay within 3% of 0.8 V (1552
+                                                     to 1648 codes) with the rail in run and no fault. The extremes
+                                                     and the number of changes are printed.
+fast_add_one_phase_2m                  small         Rail 0 at 2 MHz and 40 A sheds to one phase with the reset
+                                                     ``DUTY_LIMIT`` and OV at 2400 codes. The ADC timing is that of
+                                                     ``load_step_as_shed_ends``, drawn from six seeds. The output
+                                                     must stay within 1440 to 1760 codes from run entry with no fault
+                                                     and settle within 1%.
+fast_add_load_step                     large, small  Rail 0 at 2 MHz with every phase of the build and ``FAST_LEVEL``
+                                                     40 sheds to one phase at 20 A, and 3000 cycles later the load
+                                                     steps to 20 A per phase. The fast add must fill the rail to
+                                                     ``PHASE_MAX``, and the output must stay within 1300 to 1800
+                                                     codes with no fault and settle within 1%.
+shed_then_step_fast_add                large, small  As ``fast_add_load_step``, with the step at the decision that
+                                                     sheds the second phase and 0, 1 and 2 sample events after that
+                                                     phase's enable falls, each from reset.
+fast_add_dmin                          large, small  ``DMIN`` 0x0800 and the fast add off until the rail has shed to
+                                                     one phase at 40 A. The fast add is then turned on together with
+                                                     a step to 80 A and must add phases, and once the output has
+                                                     settled within 1% the load is released to 0 A. No traced duty
+                                                     may lie below ``DMIN``, at least one after the release must
+                                                     equal it, and the output must stay within 1300 to 1800 codes in
+                                                     run with no fault and settle within 1% again.
 sized_add                              large, small  After shedding, a step to 200 A (100 A in the small build) adds
                                                      the phases the current calls for (5 of 12, 3 of 4) in one update
                                                      after the debounce, and the output settles within 1%.
@@ -300,9 +350,9 @@ window_narrow_after_commit             small         A narrower OV is committed 
 The add and shed monitor runs in every test that adds or sheds phases: ``shedding_ramp``,
 ``shed_during_slew``, ``shed_and_isolate_same_cycle``, ``last_phase_fault_replaced``,
 ``rail_isolation_busy``, ``shed_and_phase_loss_four``, ``shed_12_to_3_then_load_step``,
-``shed_then_full_load_400k``, ``shed_then_full_load_2m``, ``fast_add_and_hold`` and
-``sized_add``. Both rails faulting in the same cycle and all twelve stage faults in one cycle are
-covered by ``fault_log_burst``.
+``shed_then_full_load_400k``, ``shed_then_full_load_2m``, ``fast_add_and_hold``, ``sized_add``
+and ``phase_level_toggle``. Both rails faulting in the same cycle and all twelve stage faults in
+one cycle are covered by ``fault_log_burst``.
 
 Soft-start preset tests
 -----------------------
@@ -418,10 +468,11 @@ What the model checks
 
 The compensator is checked bit for bit, from the trim of each raw code through the preset of each
 soft start to the traced duty. Where the specification leaves a sample's bank, droop or driving
-count open, the model keeps every filter state whose duty matches the traced one (up to 64),
-because a duty held at a clamp often fits several of them, and later duties decide. The update
-start follows the sample hold rule, so held and replaced samples and ``OVERRUN`` are predicted
-without a window, and every duty must be traced exactly 14 or 15 cycles after its update start.
+count open, the model keeps every filter state (history, last gain and duty average) whose duty
+matches the traced one (up to 64), because a duty held at a clamp often fits several of them, and
+later duties decide. The update start follows the sample hold rule, so held and replaced samples
+and ``OVERRUN`` are predicted without a window, and every duty must be traced exactly 14 or 15
+cycles after its update start.
 
 The rail state, the protection state and the commits are predicted from the ports. OV and UV are
 raised in the hand-over cycle of the deciding sample, against the effective window that the model
@@ -542,8 +593,8 @@ Floating-point reference
 ------------------------
 
 ``dv/model/float_ref.py`` steps SciPy ``lfilter`` one sample at a time over every recorded
-sequence. Its state is set with ``lfiltic`` from the clamped history of the fixed-point model, and
-the same saturation, history clamp, boost and duty clamps are applied in floating point. The new
+sequence. Its state is set with ``lfiltic`` from the history of the fixed-point model, and the same
+saturation, freeze, soft-start clamp, boost and duty clamps are applied in floating point. The new
 error enters as ``e * G(N) / 4096`` without rounding, so the check covers the normalization too.
 Each sequence runs at ``N = 12`` (where ``e' = e``) and at ``N = 4``, and every duty must lie within
 2^-12 of full scale of the reference.
@@ -552,10 +603,17 @@ Each sequence and count also runs from a preset at 12 V taken from its first sam
 ``lfilter`` from ``zi = [Y0, (a2 + a3) Y0, a3 Y0]``. The first element equals the sum of the
 a-terms only when the a-coefficients sum to 1, so the preset start runs on three sets: the
 sequence's own, a leaky one with 10486 (1% of 2^20) taken off ``a1``, and one with ``a3`` moved
-into ``a2``. Further runs change ``N`` from sample to sample and set ``DMIN`` to 0x0800, so the
-history headroom after a change of gain is exercised, and there the histories are held to the
-bound as well as the duties. On this revision the script checked 210,000 values. The largest
-deviation is 0.0625 x 2^-12 at a fixed ``N`` and 0.39 x 2^-12 with ``N`` changing.
+into ``a2``. Further runs change ``N`` from sample to sample and set ``DMIN`` to 0x0800, so outputs
+at a change of gain (the output error at the old gain and the rescale of the history about the
+level ``R``) and frozen outputs are exercised, and there the rescaled histories are held to the
+reference as well as the duties. The script prints how many values it checked and the largest
+deviation at a fixed ``N`` and with ``N`` changing.
+
+Where the floating-point output lies within 2^-12 of ``DMIN`` or ``DMAX`` in the direction of its
+error, the reference accepts the frozen and the unfrozen history alike, because the fixed-point
+rounding can decide the freeze either way there. It prints how many outputs were decided the other
+way, and every other output is held to the 2^-12 bound. On the recorded sequences 447 outputs fell
+in that band and none of them was decided the other way.
 
 Recorded sequences
 ------------------
@@ -637,13 +695,14 @@ Three sets were moved for transients of the top-level tests that the margins did
   passed the four tests that had failed, and this one keeps the most phase margin. After the 100 A
   release of ``iadc_saturation_load_release`` its largest sample is 1848 codes (1869 at 80 kHz).
 * ``coef_s4_1m`` goes the other way, to 50 kHz with zeros at 12 kHz and the high pole at 400 kHz.
-  At one phase the error is scaled by 12, and the clamps replace the filter history, so a large
-  first output rewrites the integrator. In ``fast_add_and_hold`` the single sample 60 codes low
-  drove the 80 kHz set to ``DMAX`` and then ``DMIN``, after which the duty climbed back to ``DMAX``
-  with the output above the target and the rail went to OV. The slower set keeps that sample
-  inside the clamps, and its release peaks are lower too: 1740 codes after the 70 A release of
-  ``load_steps_and_slew`` (1777 at 80 kHz) and 1764 after the 90 A to 8 A release of
-  ``telemetry`` (1821, past OV at 1800).
+  At one phase the error is scaled by 12, so a single large sample drives the output past the duty
+  limits. The set was chosen while a clamp at the limits still rewrote the filter history in run,
+  and then the single sample 60 codes low of ``fast_add_and_hold`` drove the 80 kHz set to ``DMAX``
+  and then ``DMIN``, after which the duty climbed back to ``DMAX`` with the output above the target
+  and the rail went to OV. The slower set keeps that sample inside the limits, and its release
+  peaks are lower too: 1740 codes after the 70 A release of ``load_steps_and_slew`` (1777 at
+  80 kHz) and 1764 after the 90 A to 8 A release of ``telemetry`` (1821, past OV at 1800). These
+  figures were taken with that clamp, and neither set has been run with the freeze.
 * ``coef_s12_400k`` crosses at 70 kHz with zeros at 11 kHz, which cuts the soft-start lag at
   twelve phases in the slew run from 119 mV (55 kHz, zeros at 10 kHz) to 82 mV. A test that
   changes ``P`` keeps its first set, so this set also runs at ``P = 300`` in ``freq_change_n4`` and
@@ -652,8 +711,9 @@ Three sets were moved for transients of the top-level tests that the margins did
   twelve.
 
 The script also prints how large a one-sample error at ``N = 1`` each set takes from the 0.8 V
-duty without touching a clamp (kick in the summary), 109 codes for ``coef_s4_1m`` and 15 to 84 for
-the others. It is not checked.
+duty while its answer stays inside ``DMIN`` to ``DMAX`` (kick in the summary), 109 codes for
+``coef_s4_1m`` and 15 to 84 for the others. A larger error freezes outputs in run, which leaves
+the history intact, so the figure only tells where the freeze begins. It is not checked.
 
 How the margins are found
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -685,11 +745,10 @@ and the duty clamps, on the averaged plant with each half pulse applied at its e
 ``N`` it steps the load from 25% to 100% of ``N`` times 40 A, and separately slews the target from
 800 to 1600 codes at ``SLEW`` 1748 under a 25% load, recording the largest deviation and the time
 until the output stays within 1% (8 mV). It exits with an error if any ``N`` misses 45 degrees,
-6 dB or 300 us. A third run releases the load from 75% to 5% of the rating and prints the
-overshoot without a limit, because the script has no OV protection. The large releases drive the
-duty to ``DMIN``, the clamp rewrites the history, and the peaks (up to 2.4 V for ``coef_s12_2m``)
-are far beyond anything the tests' OV would let through. We have not traced those releases in the
-testbench.
+6 dB or 300 us. A third run releases the load from 75% to 5% of the rating and prints the overshoot
+without a limit, because the script has no OV protection. The large releases drive the duty to
+``DMIN``, and the peaks (up to 2.4 V for ``coef_s12_2m``) are far beyond anything the tests' OV
+would let through. We have not traced those releases in the testbench.
 
 Results
 ~~~~~~~
@@ -764,8 +823,14 @@ droop on, and the output runs above a slow ramp for about 130 samples, so boost 
 ``PRESET_CASES``, six samples each, with the first sample in the rail's own slot or in the other
 one: ``VIN_GAIN`` for 12 V and 6 V, 0 with ``DMIN`` 1000, both ends of the legal range and the
 values just outside it, 12 (volts), and ``DMIN`` above ``DMAX``. A last soft start is abandoned
-before its first duty, and the next must preset from its own first sample. The testbench runs with
-rail 1 busy and with rail 1 idle, and the rail 0 duty logs must be identical cycle for cycle.
+before its first duty, and the next must preset from its own first sample. Further segments drive
+the history rule of the interface specification (Compensator arithmetic): a change of gain with its
+rescale, changes on outputs 1 and 2 of a soft start, the first with ``Y0`` in the history, frozen
+outputs at ``DMIN`` and at ``DMAX``, a freeze and a change on the same output, crossed limits and a
+``DUTY_LIMIT`` commit between two samples. They run with ``VIN_GAIN`` for 12 V, so that the level
+of a rescale comes from the target, and with the preset off, so that it comes from the duty
+average, which the expected duties carry from its preset load on. The testbench runs with rail 1 busy and with rail 1 idle, and the rail 0 duty logs
+must be identical cycle for cycle.
 
 The ``nvr_dpwm`` testbench drives scripted segments and logs every output edge, period start and
 shed, and ``dv/unit/dpwm/check_dpwm.py`` checks the log against the modulator rules from an

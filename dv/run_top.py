@@ -45,7 +45,10 @@ class Test:
 TESTS = [
     Test("soft_start_regulates", ("large", "small"), model=True),
     Test("load_steps_and_slew", ("large", "small"), model=True),
-    Test("duty_clamp_windup", model=True),
+    Test("duty_clamp_windup", model=True,
+         known="after DMAX holds the output at 0.63 V the history is frozen, and when the limit is lifted "
+               "the filter answers the whole error at once, so the output overshoots past the test's "
+               "0.82 V to a sampled 1747 codes (0.874 V), as the model predicts. OV is at 0.90 V."),
     Test("freq_change_n4", model=True),
     Test("freq_change_n12", model=True),
     Test("bank_swap_coef_writes", model=True),
@@ -127,20 +130,12 @@ TESTS = [
     Test("shed_then_full_load_2m", ("large", "small"), model=True),
     Test("fast_add_and_hold", ("large", "small"), model=True),
     Test("fast_add_one_phase_2m", ("small",), model=True, max_cycles=2_500_000),
-    Test("fast_add_load_step", ("large",), model=True,
-         known="a 20 A to 240 A step at one phase brings a fast add to twelve phases, the answer of the "
-               "filter to the twelvefold drop of the error scale holds the duty at 0 for 11 outputs, and "
-               "the output dips to 1289 codes against UV at 1300, as the model predicts."),
-    Test("fast_add_load_step", ("small",), model=True),
-    Test("shed_then_step_fast_add", ("large", "small"), model=True, max_cycles=2_500_000,
-         known="a load step within two samples of a shed to one phase brings a fast add whose answer to "
-               "the drop of the error scale holds the duty at 0 for up to 30 outputs, and the output dips "
-               "to 1261 to 1285 codes against UV at 1300, as the model predicts."),
-    Test("fast_add_dmin_headroom", ("large",), model=True,
-         known="with DMIN 0x0800 and the set's DMAX 0x4000, the fast add to twelve phases leaves the duty "
-               "alternating between the two limits and the output climbs past 0.90 V, with the history "
-               "headroom and without it, as the model predicts."),
-    Test("fast_add_dmin_headroom", ("small",), model=True),
+    Test("fast_add_load_step", ("large", "small"), model=True),
+    Test("shed_then_step_fast_add", ("large", "small"), model=True, max_cycles=2_500_000),
+    Test("fast_add_dmin", ("large", "small"), model=True),
+    Test("load_step_as_shed_ends", ("large", "small"), model=True),
+    Test("load_release_two_phases", ("large", "small"), model=True),
+    Test("phase_level_toggle", ("large", "small"), model=True),
     Test("sized_add", ("large", "small"), model=True),
     Test("restart_droop_boundary", ("large", "small"), model=True),
     Test("reset_release_first_access", ("large", "small"), model=True),

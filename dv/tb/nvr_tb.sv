@@ -466,6 +466,8 @@ module nvr_tb
   `include "nvr_tests_review.svh"
   `include "nvr_tests_regulation.svh"
   `include "nvr_tests_fast_add.svh"
+  `include "nvr_tests_window.svh"
+  `include "nvr_tests_toggle.svh"
   `include "nvr_tests_reset.svh"
   `include "nvr_tests_restart.svh"
   `include "nvr_tests.svh"

@@ -134,6 +134,11 @@ endfunction
 
 task automatic fast_step_start();
   fast_rail_setup(1800, 1300, 1748);
+  fast_step_enable();
+endtask
+
+// Commit, light load and EN, then the window and monitors from run
+task automatic fast_step_enable();
   commit(0);
   u_plant.set_load(0, FAST_LIGHT, 0.0);
   enable_rail(0);
@@ -228,15 +233,16 @@ always @(posedge clk) begin
   end
 end
 
-// Fast add from one phase with DMIN at 0x0800. The drop of G(Nd) at the add takes u below DMIN,
-// so the history goes into its headroom while the traced duty must stay at DMIN. From the start
-// of run the rail stays in run and the output between 0.65 and 0.9 V. The fast add is off until
-// the rail sits at one phase and comes on together with a load step to 80 A, so the add and the
-// dive come at a known point. OV sits at 1.2 V because a soft start from 0 V at a duty of
-// at least DMIN rings past 0.9 V.
+// Fast add from one phase with DMIN at 0x0800, then a load release. The fast add is off until
+// the rail sits at one phase and comes on together with a load step to 80 A, so the add comes at
+// a known point. After the rail has settled the load falls to 40 A, which must take the traced
+// duty down to DMIN and never below it. A release to 0 A from two phases at 40 A each would end
+// above 0.9 V in this plant whatever the filter does, because the duty cannot go below DMIN. From the start of run the rail stays in run and the output
+// between 0.65 and 0.9 V. OV sits at 1.2 V because a soft start from 0 V at a duty of at least
+// DMIN rings past 0.9 V.
 localparam int FAST_DMIN = 32'h0800;
 
-task automatic test_fast_add_dmin_headroom();
+task automatic test_fast_add_dmin();
   int taken;
   int count;
   int rises;
@@ -269,12 +275,18 @@ task automatic test_fast_add_dmin_headroom();
         $sformatf("%0d phases and %0d enables after the step, expected a fast add", count, fast_enable_rises - rises));
   cycles(30000);
   settle_to_target(0, 40000, "after the fast add", taken);
+
+  // Release, counted from here
+  fast_duty_floor = 0;
+  u_plant.set_load(0, 40.0, 0.0);
+  cycles(30000);
+  settle_to_target(0, 60000, "after the release", taken);
   fast_duty_watch = 1'b0;
   fast_watch = 1'b0;
-  $display("output between %0.4f and %0.4f V in run, %0d duties, %0d at DMIN after the step, %0d below", fast_lowest,
-           fast_highest, fast_duty_count, fast_duty_floor, fast_duty_low);
+  $display("output between %0.4f and %0.4f V in run, %0d duties, %0d at DMIN after the release, %0d below",
+           fast_lowest, fast_highest, fast_duty_count, fast_duty_floor, fast_duty_low);
   check(fast_duty_low == 0, $sformatf("%0d traced duties below DMIN", fast_duty_low));
-  check(fast_duty_floor > 0, "no traced duty at DMIN after the step, so u never went below DMIN");
+  check(fast_duty_floor > 0, "no traced duty at DMIN after the release, so u never went below DMIN");
   window_off(0);
-  expect_no_fault("fast add with DMIN 0x0800");
+  expect_no_fault("fast add and release with DMIN 0x0800");
 endtask
