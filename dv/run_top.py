@@ -124,7 +124,7 @@ TESTS = [
     Test("ov_crowbar_vadc_silent_latch", ("large", "small"), model=True),
     Test("shed_then_full_load_400k", ("large",), model=True, max_cycles=2_500_000,
          known="an added phase starts at its slot offset with a centred pulse, so at 400 kHz its first "
-               "pulse comes 1.2 to 2.9 us after the step and the output falls below UV (0.599 V) as the "
+               "pulse comes 1.2 to 2.9 us after the step and the output falls below UV (0.602 V) as the "
                "model predicts. A larger DMAX overshoots past OV."),
     Test("shed_then_full_load_400k", ("small",), model=True, max_cycles=2_500_000),
     Test("shed_then_full_load_2m", ("large", "small"), model=True),
