@@ -416,6 +416,7 @@ def rail_zero(bank0, bank1, garbage, load_step, windup, bank_s6):
     changing_drive(plan, plan.last_cycle + 100, bank0)
     history_rule(plan, plan.last_cycle + 100)
     feedforward_moves(plan, plan.last_cycle + 100)
+    every_ratio(plan, plan.last_cycle + 100)
     return plan
 
 
@@ -554,6 +555,41 @@ def changing_drive(plan, cycle, bank):
     cycle = first + 350
 
     plan.last_cycle = cycle
+
+
+def count_circuit(counts):
+    """Counts in which every ordered pair, a count after itself included, follows once."""
+    unused = {count: list(counts) for count in counts}
+    path = []
+    stack = [counts[0]]
+    while stack:
+        count = stack[-1]
+        if unused[count]:
+            stack.append(unused[count].pop())
+        else:
+            path.append(stack.pop())
+    return path[::-1]
+
+
+def every_ratio(plan, cycle):
+    """Every change of N' from 1 to 12 to every other, so every entry of the ratio table is read,
+    in run with the level from VIN_GAIN and small errors."""
+    counts = count_circuit(list(range(1, 13)))
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    plan.set_cfg(cycle + 10, dmin=0, dmax=0xE000, boost_en=0, thr=0, shift=0, droop=0, period=600, bank=0)
+    plan.set_feedforward(cycle + 12, 11185)
+    plan.drive_count(cycle + 20, counts[0])
+    plan.set_state(cycle + 30, RAIL_SOFT_START)
+    first = cycle + 40
+    for index, count in enumerate(counts):
+        at = first + 50 * index
+        if index:
+            plan.drive_count(at - 7, count)
+        if index == 4:
+            plan.set_state(at - 25, RAIL_RUN)
+        error = round(5 * math.sin(0.9 * index + 0.3)) or 1
+        plan.sample(at, 1600 - error, 1600)
+    plan.last_cycle = first + 50 * len(counts) + 50
 
 
 # Scripts of the history rule: VIN_GAIN, DMIN, DMAX, outputs in soft start, and per sample the
