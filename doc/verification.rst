@@ -829,8 +829,10 @@ rescale, changes on outputs 1 and 2 of a soft start, the first with ``Y0`` in th
 outputs at ``DMIN`` and at ``DMAX``, a freeze and a change on the same output, crossed limits and a
 ``DUTY_LIMIT`` commit between two samples. They run with ``VIN_GAIN`` for 12 V, so that the level
 of a rescale comes from the target, and with the preset off, so that it comes from the duty
-average, which the expected duties carry from its preset load on. The testbench runs with rail 1 busy and with rail 1 idle, and the rail 0 duty logs
-must be identical cycle for cycle.
+average, which the expected duties carry from its preset load on. A last segment runs 145 samples
+whose driving counts follow one another in every ordered pair of 1 to 12, so every entry of the
+ratio table is read at a change. The testbench runs with rail 1 busy and with rail 1 idle, and the
+rail 0 duty logs must be identical cycle for cycle.
 
 The ``nvr_dpwm`` testbench drives scripted segments and logs every output edge, period start and
 shed, and ``dv/unit/dpwm/check_dpwm.py`` checks the log against the modulator rules from an
