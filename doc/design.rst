@@ -452,10 +452,9 @@ formed from ``e'[n]``, and a frozen output enters the history with an error of 0
 
 The rescale has a multiplier of the rail's own that takes one operand per cycle. The operand is
 registered in the cycle it is taken, and four stages follow. The first forms ``y - R`` in 33 bits,
-or passes an error as it is. The second multiplies it by the four nibbles of ``r``, 33 by 4 bits
-each, and adds the products in pairs, as the error normalization does. Two 33 by 8 bit products in
-one cycle missed setup at the slow corner. The third adds the two pair sums and ``R << 12`` with the
-rounding bit and shifts by 12, and the fourth saturates to 32 bits for an output or 24 bits for an error and
+or passes an error as it is. The second multiplies it by the two bytes of ``r``, 33 by 8 bits each,
+and adds the rounding constant to the low product. The third adds the two products and ``R << 12``
+and shifts by 12, and the fourth saturates to 32 bits for an output or 24 bits for an error and
 writes the value back into the register it came from. A ``Y0`` that stands in the history is
 written into ``y1_r`` or ``y2_r`` and its preset tag is cleared. Because ``R`` is added and the
 value saturated inside the pipeline, every history register is loaded from a flop stage and feeds

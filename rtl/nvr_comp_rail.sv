@@ -701,17 +701,13 @@ module nvr_comp_rail
   // History rescale at a change of gain
   //
   // Each history value v becomes sat(R + (((v - R) * r + 2048) >>> 12)), with R = 0 and a 24-bit
-  // saturation for the errors. One operand enters per cycle and passes the subtract, four 33 by 4
-  // products summed in pairs, the sum of the pairs with R and the saturation, one stage each, so
-  // y[n] staged beside the history register is written back in time for the a1 issue. Two 33 by 8
-  // products in one stage missed setup at the slow corner in the flat synthesis.
+  // saturation for the errors. One operand enters per cycle and passes the subtract, two 33 by 8
+  // products, their sum with R and the saturation, one stage each, so y[n] staged beside the
+  // history register is written back in time for the a1 issue.
   localparam int RESCALE_STAGES = 4;
   localparam int DIFF_W = ACC_W + 1;
-  localparam int RATIO_SLICE_W = 4;
-  localparam int RATIO_SLICES = RATIO_W / RATIO_SLICE_W;
-  localparam int RATIO_PAIRS = RATIO_SLICES / 2;
-  localparam int SLICE_PRODUCT_W = DIFF_W + RATIO_SLICE_W + 1;
-  localparam int PAIR_PRODUCT_W = SLICE_PRODUCT_W + RATIO_SLICE_W;
+  localparam int RATIO_HALF_W = RATIO_W / 2;
+  localparam int HALF_PRODUCT_W = DIFF_W + RATIO_HALF_W + 1;
   localparam int RESCALE_SUM_W = DIFF_W + RATIO_W + 1;
   localparam int RESCALED_W = RESCALE_SUM_W - RATIO_FRAC;
   localparam int RESCALE_SCHEDULE_W = 6;
@@ -730,10 +726,11 @@ module nvr_comp_rail
   rescale_dest_e [    RESCALE_STAGES-1:0] rescale_dest_r;
   logic signed   [             ACC_W-1:0] rescale_value_r;
   logic signed   [            DIFF_W-1:0] rescale_diff_r;
+  logic signed   [        RATIO_HALF_W:0] ratio_low;
+  logic signed   [        RATIO_HALF_W:0] ratio_high;
+  logic signed   [    HALF_PRODUCT_W-1:0] rescale_low_r;
+  logic signed   [    HALF_PRODUCT_W-1:0] rescale_high_r;
   logic signed   [             ACC_W-1:0] rescale_level_r;
-  logic signed   [     RESCALE_SUM_W-1:0] rescale_low;
-  logic signed   [     RESCALE_SUM_W-1:0] rescale_high;
-  logic signed   [     RESCALE_SUM_W-1:0] rescale_base;
   logic signed   [     RESCALE_SUM_W-1:0] rescale_sum;
   logic signed   [        RESCALED_W-1:0] rescaled_r;
   logic                                   rescaled_fits_output;
@@ -778,33 +775,19 @@ module nvr_comp_rail
     end
   end
 
-  // Products by the four nibbles of r
-  logic signed [RATIO_SLICES-1:0][SLICE_PRODUCT_W-1:0] rescale_part;
-  logic signed [ RATIO_PAIRS-1:0][ PAIR_PRODUCT_W-1:0] rescale_pair_r;
-
-  always_comb begin
-    for (int slice = 0; slice < RATIO_SLICES; slice++) begin
-      rescale_part[slice] = rescale_diff_r *
-          $signed({1'b0, ratio_r[slice*RATIO_SLICE_W+:RATIO_SLICE_W]});
-    end
-  end
-
-  // Sum of the pairs with R. R shifted by 12 has zeros below bit 12, so the rounding bit is ORed in.
-  assign rescale_low = RESCALE_SUM_W'($signed(rescale_pair_r[0]));
-  assign rescale_high = RESCALE_SUM_W'($signed(rescale_pair_r[1])) <<< (2 * RATIO_SLICE_W);
-  assign rescale_base = (RESCALE_SUM_W'(rescale_level_r) <<< RATIO_FRAC)
-      | RESCALE_SUM_W'(RESCALE_ROUND);
-  assign rescale_sum = rescale_low + rescale_high + rescale_base;
+  assign ratio_low = $signed({1'b0, ratio_r[RATIO_HALF_W-1:0]});
+  assign ratio_high = $signed({1'b0, ratio_r[RATIO_W-1:RATIO_HALF_W]});
+  assign rescale_sum = RESCALE_SUM_W'(rescale_low_r)
+      + (RESCALE_SUM_W'(rescale_high_r) <<< RATIO_HALF_W)
+      + (RESCALE_SUM_W'(rescale_level_r) <<< RATIO_FRAC);
 
   // Rescale data carries no reset, rescale_valid_r qualifies it
   always_ff @(posedge i_clk) begin
     rescale_value_r <= rescale_operand;
     rescale_diff_r  <= rescale_output_r[0] ? DIFF_W'(rescale_value_r) - DIFF_W'(level_r)
                                             : DIFF_W'(rescale_value_r);
-    for (int pair = 0; pair < RATIO_PAIRS; pair++) begin
-      rescale_pair_r[pair] <= PAIR_PRODUCT_W'($signed(rescale_part[2*pair])) +
-          (PAIR_PRODUCT_W'($signed(rescale_part[2*pair+1])) <<< RATIO_SLICE_W);
-    end
+    rescale_low_r <= rescale_diff_r * ratio_low + HALF_PRODUCT_W'(RESCALE_ROUND);
+    rescale_high_r <= rescale_diff_r * ratio_high;
     rescale_level_r <= rescale_output_r[1] ? level_r : '0;
     rescaled_r <= RESCALED_W'(rescale_sum >>> RATIO_FRAC);
   end
