@@ -42,9 +42,10 @@ in its own section below.
 - Three-pole, three-zero IIR per rail with 24-bit coefficients, a 32-bit saturating accumulator, a
   shared four-stage 24 by 32 bit MAC in fixed even and odd slots, anti-windup, load-line droop,
   nonlinear boost, duty clamps and two coefficient banks swapped at a period boundary. The error
-  is scaled by 12 over the number of driving phases, so the loop gain does not fall with N, and
-  after a change of that number the history may sit briefly below `DMIN`, so the filter's answer
-  to the change is not cut in half by the clamp. Coefficient sets for each sample count S and switching frequency are in `dv/tests/cases`.
+  is scaled by 12 over the number of driving phases, so the loop gain does not fall with N, and a
+  change of that number rescales the filter history about the no-load duty, so the rail's drive
+  carries on unchanged. In run an output beyond `DMIN` or `DMAX` whose error points further out
+  freezes the history instead of clamping it, so no transient is cut. Coefficient sets for each sample count S and switching frequency are in `dv/tests/cases`.
 - Dual-edge modulators with four-bit dither (1/9600 average resolution at 1 MHz), minimum on and
   off times, dead time, three-state outputs, light-load pulse skipping with diode emulation, and a
   switching frequency from 400 kHz to 2 MHz.
@@ -136,27 +137,27 @@ Targets are those of the requirements.
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
 | Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06 and M25 proved equivalent, M09 and M10 waived | `make mutants` |
 | `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 16 minutes on 8 cores with nothing else running, the DPC's tests and mutants included. CPU time was not recorded and the run was not measured on 2 cores. At most 64 minutes on 2 cores by estimate, if all eight cores were busy for the whole run | `bash .ci/run` |
-| Large build, cells and flops per unit | none set | see the table below, 175,995 cells and 16,946 flops with every module kept | `make area` |
-| Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 150,664 cells; setup before placement +121.0 ps at the slow corner (phase state to phase state in nvr_phase) and +383.7 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
+| Large build, cells and flops per unit | none set | see the table below, 188,801 cells and 17,814 flops with every module kept | `make area` |
+| Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 161,608 cells; setup before placement -2.8 ps at the slow corner (the ratio register through the high byte product of the history rescale in nvr_comp, so `make synth` ends with setup not met) and +383.8 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 65,179 cells and 7,048 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
 | Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +1.9 ps (nvr_ctrl, the rail state flop to its port), see the table below | `make pnr` |
 | Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` passes on the netlist (within 1% 11,476 cycles after the soft start, worst sense-to-duty latency 19 cycles) | `make gls` |
 
 Cells and flops per unit of the large build (`make area`). Keeping every module boundary costs
-about 25,000 cells against the flat synthesis of `make synth` (150,664 cells). The design
+about 27,000 cells against the flat synthesis of `make synth` (161,608 cells). The design
 description discusses which per-phase logic could be shared.
 
 | Unit | Cells | Flops |
 | --- | --- | --- |
+| nvr_comp | 44,191 | 3,164 |
 | nvr_dpwm | 39,739 | 3,388 |
-| nvr_comp | 31,427 | 2,296 |
 | nvr_sense | 28,456 | 3,274 |
 | nvr_ctrl | 24,744 | 3,561 |
-| nvr_share | 22,077 | 2,062 |
+| nvr_share | 22,208 | 2,062 |
 | nvr_phase | 18,997 | 1,296 |
-| nvr_prot | 10,505 | 1,045 |
+| nvr_prot | 10,416 | 1,045 |
 | nvr_sync | 50 | 24 |
-| total | 175,995 | 16,946 |
+| total | 188,801 | 17,814 |
 
 Layout of the small build unit by unit (`make pnr`, the units run side by side with
 `NVR_PNR_UNITS`), slack in picoseconds. Every unit has every net routed and no router DRC
@@ -183,14 +184,12 @@ Each line is a failing test, a missed target or something not built, with its re
 failing tests stay in the suite as known failures, so they do not fail `make ci`.
 
 - `shed_then_full_load_400k` fails on the large build. After shedding to three phases at 400 kHz,
-  the step from 120 A to 480 A takes the output to 0.599 V, below UV at 0.650 V, and the rail
-  hiccups, as the model predicts from the ports. Two rules of the specification cost most of the
-  margin. An added phase starts at its own slot offset with a centred pulse, so its first pulse
-  comes 1.2 to 2.9 us after the step, and the error gain drops by four when the driving count
-  jumps from 3 to 12 while the filter history keeps the old scale. A calculation on a copy of the
-  plant gives 127 to 179 mV of undershoot for an ideal controller under these rules at a duty
-  limit of 87.5%, against the 150 mV the window allows, and a larger duty limit overshoots past
-  OV in the test. The plant itself (3 mF, 0.2 mOhm ESR, a step in one cycle) allows 108 mV at
+  the step from 120 A to 480 A takes the output to 0.602 V, below UV at 0.650 V, and the rail
+  hiccups, as the model predicts from the ports. An added phase starts at its own slot offset with
+  a centred pulse, so its first pulse comes 1.2 to 2.9 us after the step. A calculation on a copy
+  of the plant, made before the history rescale, gave 127 to 179 mV of undershoot for an ideal
+  controller under that rule and the old error scaling at a duty limit of 87.5%, against the
+  150 mV the window allows, and a larger duty limit overshoots past OV in the test. The plant itself (3 mF, 0.2 mOhm ESR, a step in one cycle) allows 108 mV at
   full duty. This is the second attempt at this target, so the miss is listed. The same step
   passes at 2 MHz on both builds and at 400 kHz on the small build.
 - `FEEDFORWARD.VIN_GAIN` is set by software, because the block has no input-voltage sense. The
@@ -203,21 +202,31 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
   when run begins (design review S21), and a pre-charge at no load is pulled down at run entry
   (0.69 V lowest in `preset_gain_zero`, design review S46). With `VIN_GAIN` set neither shows in the preset tests
   (`preset_start_*`, `preset_vin_*`).
-- `fast_add_load_step` (large build) and `shed_then_step_fast_add` (both builds) fail. A load
-  step on one phase, alone or within two samples of a shed to one phase, brings a fast add, the
-  filter's answer to the drop of the error scale holds the duty at 0 for 11 to 30 outputs, and the
-  output dips to 1261 to 1289 codes against UV at 1300, as the model predicts. The rules reviewed
-  that rescale the filter history instead overshoot in the same cases (design review N4).
-- `fast_add_dmin_headroom` fails on the large build. With `DMIN` at 0x0800 and the coefficient
-  set's `DMAX` of 0x4000, the fast add to twelve phases leaves the duty alternating between the two
-  limits and the output climbs past 0.90 V. It does so with the history headroom and without it.
-- The history clamp at `DMIN` still cuts a transient that no change of the driving count starts,
-  such as a load release at light load (an OV after a 60 A release on two phases at 2 MHz was seen
-  on the revision before the headroom), and a shed far above target can run deeper than the
-  headroom (design review N13, N14). No test of the project reaches either yet.
+- `duty_clamp_windup` fails on the large build. While `DMAX` holds
+  the output at 0.63 V the history freezes, and when the limit is lifted the filter answers the
+  whole error at once, so the output overshoots past the test's own bound of 0.82 V to a sampled
+  1747 codes (0.874 V, with OV at 0.90 V), as the model predicts. The clamp of the history at `DMAX` that the test was written for avoided
+  this, but it cut the answer to a load step at one phase and took the rail below UV in
+  `shed_then_step_fast_add`.
+- The level about which a change of the driving count rescales the history is the no-load duty
+  from `VTARGET` and `FEEDFORWARD.VIN_GAIN`. A rail without a legal `VIN_GAIN` uses a running
+  average of its traced duty instead, which falls after a stretch at light load in diode
+  emulation, and a fast add after such a stretch then starts the new phases too low (a reviewer's
+  plant went to 0.577 V, design review F1). `VIN_GAIN` should therefore be set on every rail that
+  uses the fast add.
+- A shed decision at `PHASE_MAX` with a rail current above the add level and below the shed level
+  sheds a phase in the RTL while the model, following the interface specification, keeps it. A
+  first version of `phase_level_toggle` reached this on the large build. The test that stayed in
+  the suite enters the toggling range from below and does not reach it, so no test covers it.
 - `a1 * y` saturates the 32-bit product for a history above about 0.79 of full duty with the
   default coefficient sets, which is inside the reset `DMAX` of 0.875, so a duty held near that
-  limit does not hold (design review N12).
+  limit does not hold (design review N12). The history is no longer clamped at `DMAX` in run, so
+  it can reach that range whenever the error points back inside the limits.
+- `make synth` ends with setup not met. Before placement, with ideal clocks, the path from the
+  ratio register through the high byte product of the history rescale in nvr_comp misses the slow
+  corner by 2.8 ps in the flat synthesis of the large build. Four nibble products summed in pairs
+  in the same stage came out at -185.1 ps, so the byte products were kept after these two
+  attempts. The unit layout, which repairs timing after placement, is the sign-off (table above).
 - The large build synthesizes to far more cells than the 30,000 to 45,000 estimate, and the small
   build to more than 40,000, so the layout runs unit by unit.
 - The model computes every expected value from the ports, but where the specification leaves a
@@ -230,9 +239,6 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
 - The add and shed monitor exempts a skipped period on the lowest duty seen since the phase's
   last rise, so a pulse dropped in a period whose duty falls to 0 later is not reported. The
   model does not check pulse placement either.
-- The coefficient sets keep their phase and gain margins, but 15 of the 18 sets take a single
-  voltage sample of less than 60 codes of error at one phase without reaching a duty clamp, so a
-  large disturbance at one phase can wind the filter against a clamp.
 
 ## Droop-response and power-capping controller
 
