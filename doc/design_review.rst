@@ -122,8 +122,8 @@ target, and medium where it corrupts a measurement or a record.
      - Plain lfilter lacks saturation, history clamp, boost and duty clamps, so on clamp and
        load-release sequences it diverges from the model by far more than 2^-12.
      - medium
-     - The float reference is stepped one sample at a time from the model's clamped history with
-       the same nonlinearities.
+     - The float reference is stepped one sample at a time from the model's history with the same
+       nonlinearities, the freeze beyond a duty limit included.
      - ``make test-model`` (float reference over every recorded sequence)
    * - 12
      - A dead-phase count of 2 isolates after 2P plus the pipeline, past the two-period bound.
@@ -310,8 +310,8 @@ target, and medium where it corrupts a measurement or a record.
      - A pre-charge between the target and OV at no load stays above the target, because no phase
        pulses and none sinks before its first pulse.
      - low
-     - No change. The history is clamped at ``DMIN``, so nothing winds up, and the output follows
-       the load down until the loop pulses again.
+     - No change. Below ``DMIN`` with the error pointing down the history is frozen, so nothing
+       winds up, and the output follows the load down until the loop pulses again.
      - ``prebias_above_target``
    * - S8
      - No per-phase negative current limit is specified, so a long run of skipped periods with
@@ -739,7 +739,7 @@ target, and medium where it corrupts a measurement or a record.
        0.577 V (a reviewer's). An average is also not the no-load duty in general, so the drive
        ``Nd (d - R)`` is not kept.
      - high
-     - ``R`` is the duty that holds ``T - D`` with no load, ``((T - D) * VIN_GAIN) >> 12``, when
+     - ``R`` is the duty that holds ``T - D`` with no load, ``(max(T - D, 0) * VIN_GAIN) >> 12``, when
        ``FEEDFORWARD.VIN_GAIN`` is legal. The average remains only as the level for a rail without
        a legal ``VIN_GAIN``, which keeps this weakness and is listed as a known issue.
      - ``fast_add_load_step``, ``shed_then_step_fast_add``, ``load_step_as_shed_ends``, model

@@ -367,8 +367,8 @@ codes the rescaled history and the new error could differ by up to half a code p
 at z = 1 keeps such a difference, so a load that makes the rail shed and add a phase every few
 samples would walk the duty.
 
-``R`` is the duty that holds ``T - D`` with no load, the preset formula with ``T - D`` in place of
-``v``. The duty that holds a load on ``Nd`` phases lies above it by the drop across each phase,
+``R`` is the duty that holds ``T - D`` with no load, the preset formula with ``max(T - D, 0)`` in
+place of ``v``. The duty that holds a load on ``Nd`` phases lies above it by the drop across each phase,
 and that drop scales with the current per phase, so a rescale about ``R`` moves the history to
 where the new count carries the same load. We do not take ``R`` from the duty the rail has had,
 because at light load with pulse skipping the duty falls well below ``Vout / Vin``. Without a

@@ -331,7 +331,7 @@ shed_then_step_fast_add                large, small  As ``fast_add_load_step``, 
 fast_add_dmin                          large, small  ``DMIN`` 0x0800 and the fast add off until the rail has shed to
                                                      one phase at 40 A. The fast add is then turned on together with
                                                      a step to 80 A and must add phases, and once the output has
-                                                     settled within 1% the load is released to 0 A. No traced duty
+                                                     settled within 1% the load is released to 40 A. No traced duty
                                                      may lie below ``DMIN``, at least one after the release must
                                                      equal it, and the output must stay within 1300 to 1800 codes in
                                                      run with no fault and settle within 1% again.
@@ -711,8 +711,8 @@ Three sets were moved for transients of the top-level tests that the margins did
   twelve.
 
 The script also prints how large a one-sample error at ``N = 1`` each set takes from the 0.8 V
-duty while its answer stays inside ``DMIN`` to ``DMAX`` (kick in the summary), 109 codes for
-``coef_s4_1m`` and 15 to 84 for the others. A larger error freezes outputs in run, which leaves
+duty while its first output stays inside ``DMIN`` to ``DMAX`` (kick codes in the summary), 12 to
+55 codes across the sets (48 for ``coef_s4_1m``). A larger error freezes outputs in run, which leaves
 the history intact, so the figure only tells where the freeze begins. It is not checked.
 
 How the margins are found

@@ -105,7 +105,7 @@ task automatic test_duty_clamp_windup();
   // Release, the output must recover without winding past OV
   wr(rail_reg(0, RREG_DUTY_LIMIT), (coef_dmax << 16) | coef_dmin);
   commit(0);
-  // Without windup the output comes up without overshoot
+  // The frozen history answers the whole error at once when the limit is lifted
   window(0, 1000, 1640);
   cycles(60000);
   window_off(0);

@@ -424,10 +424,9 @@ always @(posedge clk) begin
 end
 
 // Step settings. DMAX goes from the sets' 25% to 50%, because at 25% twelve phases slew the
-// 360 A step too slowly to stay above UV. Boost adds duty on the raw error. Without it the duty
-// falls to 0 when the added phases start driving, since the normalized error then drops by the
-// phase ratio and the filter reads that as a fast recovery. A shift of 8 overshoots past OV at
-// 400 kHz on the small build for some positions of the step, so the shift is 6.
+// 360 A step too slowly to stay above UV. Boost adds duty on the raw error. A shift of 8
+// overshoots past OV at 400 kHz on the small build for some positions of the step, so the shift
+// is 6.
 localparam int STEP_DMAX = 32768;
 localparam int STEP_BOOST_SHIFT = 6;
 

@@ -211,8 +211,8 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
 - The level about which a change of the driving count rescales the history is the no-load duty
   from `VTARGET` and `FEEDFORWARD.VIN_GAIN`. A rail without a legal `VIN_GAIN` uses a running
   average of its traced duty instead, which falls after a stretch at light load in diode
-  emulation, and a fast add after such a stretch then starts the new phases too low (a reviewer's
-  plant went to 0.577 V, design review F1). `VIN_GAIN` should therefore be set on every rail that
+  emulation, and a fast add after such a stretch then starts the new phases too low (a plant in the
+  review went to 0.577 V, design review F1). `VIN_GAIN` should therefore be set on every rail that
   uses the fast add.
 - A shed decision at `PHASE_MAX` with a rail current above the add level and below the shed level
   sheds a phase in the RTL while the model, following the interface specification, keeps it. A
