@@ -115,8 +115,10 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 ## Measured results
 
 Each figure names the make target that measured it. The test, coverage, proof and mutant figures
-come from one run of `bash .ci/run` on a clean clone of commit 54c650e, and the synthesis, area,
-layout and gate-level figures from the same RTL. The commit after it changes this README only.
+come from one run of `bash .ci/run` on a clean clone of commit 9510e3b. The synthesis, area,
+layout and gate-level figures come from the RTL, constraints and flow configuration of commit
+cd19986, which the commits after it up to 9510e3b leave unchanged (they change documents, test
+comments and this README). The commit after 9510e3b changes this README only.
 Targets are those of the requirements.
 
 | Quantity | Target | Measured | Target that measured it |
@@ -129,17 +131,17 @@ Targets are those of the requirements.
 | Phase loss, stage fault and dead phase | off within two periods, the rest re-interleaved within four, rail inside its window, no drive until cleared | every bound held in `phase_loss_stage_fault`, `phase_loss_dead_phase`, `dead_phase_points_of_period` and `shed_and_phase_loss_four`. The tests check the bounds and print no time | `make coverage` (`phase_loss_*`, `dead_phase_*`) |
 | Shedding, load ramped down and up | count follows the hysteresis, no double or missing pulse | `shedding_ramp` passes with the add and shed monitor on | `make coverage` (`shedding_ramp`) |
 | Duty of the RTL against the bit-exact model | every duty identical | every duty identical in every model-checked test that passed, the recorded sequences replayed included | `make coverage` (its test run) |
-| Duty against the SciPy float reference, every recorded sequence, at N of 12 and 4, from a zero and from a preset start, and with N changing and `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N, 0.390 x 2^-12 with N changing (0.393 for the history), 210,000 checks | `make test` (`test-model`) |
+| Duty against the SciPy float reference, every recorded sequence, at N of 12 and 4, from a zero and from a preset start, and with N changing and `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N and 0.0635 x 2^-12 with N changing, 0.0015 x 2^-12 for the history, 0.312 x 2^-12 for the rescaled outputs and half an LSB of e' for the rescaled errors, 420,000 checks. 447 freezes fell within the tolerance of a limit, none decided the other way in fixed point | `make test` (`test-model`) |
 | Phase and gain margin of the coefficient sets, worst over every N of every set (S of 1, 2, 3, 4, 6 and 12 at 400 kHz, 1 MHz and 2 MHz) | 45 degrees, 6 dB | 49.1 degrees (S 4, 1 MHz), 6.9 dB (S 12, 400 kHz, one phase) | `make test` (`test-model`, `design_coefficients.py`) |
-| Unit testbenches | all pass | nvr_comp and nvr_dpwm, 274,463 checks passed | `make coverage` (its test run) |
-| Top-level tests, both builds | all pass | 171 passed and 5 known failures (below) | `make coverage` (its test run) |
-| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.8% of lines (2372 of 2401), 97.2% of branches (648 of 667), every cover point hit | `make coverage` (`scripts/coverage.py`) |
+| Unit testbenches | all pass | nvr_comp and nvr_dpwm, 275,443 checks passed | `make coverage` (its test run) |
+| Top-level tests, both builds | all pass | 180 passed and 2 known failures (below) | `make coverage` (its test run) |
+| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.9% of lines (2616 of 2645), 97.2% of branches (693 of 713), every cover point hit | `make coverage` (`scripts/coverage.py`) |
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
 | Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06 and M25 proved equivalent, M09 and M10 waived | `make mutants` |
-| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 16 minutes on 8 cores with nothing else running, the DPC's tests and mutants included. CPU time was not recorded and the run was not measured on 2 cores. At most 64 minutes on 2 cores by estimate, if all eight cores were busy for the whole run | `bash .ci/run` |
+| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 18 minutes on 8 cores with nothing else running, the DPC's tests and mutants included. CPU time was not recorded and the run was not measured on 2 cores. At most 71 minutes on 2 cores by estimate, if all eight cores were busy for the whole run | `bash .ci/run` |
 | Large build, cells and flops per unit | none set | see the table below, 188,801 cells and 17,814 flops with every module kept | `make area` |
 | Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 161,608 cells; setup before placement -2.8 ps at the slow corner (the ratio register through the high byte product of the history rescale in nvr_comp, so `make synth` ends with setup not met) and +383.8 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
-| Small build, cells after synthesis | under 40,000 for a whole-block layout | 65,179 cells and 7,048 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
+| Small build, cells after synthesis | under 40,000 for a whole-block layout | 71,313 cells and 7,472 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
 | Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +1.9 ps (nvr_ctrl, the rail state flop to its port), see the table below | `make pnr` |
 | Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` passes on the netlist (within 1% 11,476 cycles after the soft start, worst sense-to-duty latency 19 cycles) | `make gls` |
 
@@ -161,16 +163,13 @@ description discusses which per-phase logic could be shared.
 
 Layout of the small build unit by unit (`make pnr`, the units run side by side with
 `NVR_PNR_UNITS`), slack in picoseconds. Every unit has every net routed and no router DRC
-violation. nvr_comp was laid out from this revision. The other six were laid out from commit
-7d13afd of the same series. Since then only the nvr_comp files of `rtl/` have changed, and no
-other unit instantiates them, so every file that goes into the other six netlists (their RTL, the
-packages, the flow configuration and the constraints) is the same in this revision. The constraints give each unit port the share of the cycle its path leaves to it
+violation. Every unit was laid out from commit cd19986. The constraints give each unit port the share of the cycle its path leaves to it
 (see `syn/constraints.sdc`), and time the synchronized stage fault input of nvr_prot as the
 synchronous input it is.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| nvr_comp | 19,024 | 2,356.3 | 33.9 | 85.9 | 274.7 | 13.9 | pass |
+| nvr_comp | 25,765 | 3,178.6 | 21.8 | 79.3 | 272.2 | 14.1 | pass |
 | nvr_dpwm | 10,947 | 1,403.8 | 71.7 | 62.5 | 187.8 | 16.6 | pass |
 | nvr_share | 11,913 | 1,478.7 | 83.8 | 56.8 | 305.8 | 17.6 | pass |
 | nvr_phase | 5,938 | 726.7 | 75.0 | 34.4 | 268.1 | 16.5 | pass |
@@ -297,7 +296,7 @@ Measured results of the DPC. Targets are those of the plan.
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint and elaboration, both builds | no warning, no latch but the clock gates, no loop, undriven or multiply driven net | none | `make lint`, `make elab` |
-| Top-level tests, both builds, every model-checked run against the model | all pass | 89 of 89 runs pass (47 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of 54c650e) |
+| Top-level tests, both builds, every model-checked run against the model | all pass | 89 of 89 runs pass (47 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of 9510e3b) |
 | Droop response | first forced-withheld edge exactly 3 cycles after the emergency code | exactly 3 cycles in every entry of every test, every domain | `make test-dpc-top` (`droop_response`, `emergency_full_ratio`, monitor) |
 | Edge spacing and floor | fewer than 1 edge of error at a constant ratio (2 more per forced skip), at most 64 cycles between enabled edges, 128 across a forced skip | worst spread 0.99998 edges, longest gaps 64 and 128 cycles | `make test-dpc-top` (`edge_spacing`, `ringing_at_floor`, monitor) |
 | Recovery | never faster than `RAMP_STEP` per `RAMP_INTERVAL` | every rise at most one step and at least one interval after the last, with settings of 0 and 1 included (for example 20 rises of at most 3,000 at least 10 cycles apart) | `make test-dpc-top` (`recovery_rate`, monitor) |
