@@ -27,7 +27,7 @@ def gain(count):
 
 
 def ratio(before, after):
-    return rounded(GAIN_ONE * clamp_count(before), clamp_count(after))
+    return rounded(GAIN_ONE * before, after)
 
 
 def render():
