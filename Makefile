@@ -8,7 +8,7 @@ TEST_JOBS ?= $(JOBS)
 TEST_CXX_OPT ?= -O2
 FORMAL_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
-# Rows of a mutant run, the ci=yes rows unless --all or --only M03,M17 is given
+# Rows of a mutant run, every row of the table unless --only M03,M17 is given
 MUTANT_ROWS ?=
 
 # Job budget of the checks that run side by side in CI

@@ -27,9 +27,10 @@ HEADER = """# Deliberate test bugs. Every row is a one-line fault that is applie
 # number at run time (+NVR_MUTANT=17 for M17).
 # Lines were drawn with shuf (scripts/mutants.py draw) and the fault picked from the fixed
 # operator list of that script. Rows are only added. A row leaves only when it does not build
-# or its line is gone. Columns are tab separated; ci=yes rows run in CI. Draws skip reset
-# branches, whose faults only change reset values.
+# or its line is gone. Columns are tab separated. Every row runs in CI and says ci=yes.
+# Draws skip reset branches, whose faults only change reset values.
 # A waiver gives its reason; at most two rows are waived.
+# An equiv: row is proved equivalent by eqy, and a miter: row by Yosys and a SymbiYosys miter.
 """
 
 # Fixed operator list: name, pattern, replacement
@@ -81,11 +82,43 @@ setundef -zero
 PORT = re.compile(r"^\s*(input|output)\s+(.*?)\b(\w+)\s*,?\s*$")
 REGISTER = re.compile(r"^  logic\b[^;=(]*?\b(\w+_r)\s*;")
 
-# Equivalence proofs run at the rail count of each build and four phases
+# Regulator proofs run at the rail count of each build and four phases
 BUILD_PARAMS = {
     "large": "-GNUM_RAILS=2 -GNUM_PHASES=4",
     "small": "-GNUM_RAILS=1 -GNUM_PHASES=4",
 }
+
+# Only the sby strategy, because eqy's sat strategy passed a register whose reset value differs.
+# Tables that synthesis turns into ROMs are mapped to logic, which the sby strategy needs.
+EQY_CONFIG = """[gold]
+{gold}
+
+[gate]
+{gate}
+
+[strategy sby]
+use sby
+depth {depth}
+engine smtbmc yices
+"""
+EQY_DEPTH = 10
+EQY_JOBS = 2
+
+
+@dataclasses.dataclass(frozen=True)
+class Design:
+    filelist: str
+    params: str
+    ties: tuple = ()
+
+
+# Designs by file list, with the Makefile variables of their builds. The DPC proofs take the
+# shipped builds. A one-rail regulator holds the phase-to-rail map at zero, which the nvr_ctrl
+# proof and its own assertion show, so its proofs tie that input there.
+DESIGNS = (
+    Design("rtl/nvr_dpc.f", "DPC_PARAMS_"),
+    Design("rtl/nvr.f", "", (("small", "i_phase_rail"),)),
+)
 
 
 @dataclasses.dataclass(frozen=True)
@@ -442,6 +475,82 @@ def equiv_harness(tree, source, module, build, work):
                          paths="\n".join(f"{name} {path}" for name, path in sources)))
 
 
+def design_of(source, file_name):
+    """The design whose file list holds the file, its sources and its builds."""
+    for design in DESIGNS:
+        files = (source / design.filelist).read_text().split()
+        if file_name not in files:
+            continue
+        builds = BUILD_PARAMS
+        if design.params:
+            makefile = (source / "Makefile").read_text()
+            builds = dict(re.findall(rf"^{design.params}(\w+)\s*:?=\s*(.*)$", makefile, re.MULTILINE))
+        return design, files, builds
+    return None, [], {}
+
+
+def eqy_equiv(row, tree, source, module, work, timeout):
+    """eqy proof of the mutated module against the product, once for every distinct set of build
+    parameters that the module takes. Returns the builds and, unless every one was proved, why."""
+    product = (source / row["file"]).read_text()
+    if (tree / row["file"]).read_text() == product:
+        return "", "the mutated copy does not differ from the product"
+    if not re.search(rf"^module {module}\b", product, re.MULTILINE):
+        return "", f"{row['file']} holds no module {module}"
+    design, files, builds = design_of(source, row["file"])
+    if design is None or not builds:
+        return "", f"{row['file']} is in no file list with builds"
+    header = product.split(f"module {module}", 1)[1].split(");", 1)[0]
+    parameters = module_parameters(product, module)
+
+    # Builds that give the module the same parameters share one proof
+    runs = {}
+    for size, options in builds.items():
+        values = dict(re.findall(r"-G(\w+)=(\d+)", options))
+        chosen = " ".join(f"-G{name}={values[name]}" for name in parameters if name in values)
+        ties = tuple(port for tied, port in design.ties if tied == size and re.search(rf"\b{port}\b", header))
+        runs.setdefault((chosen, ties), []).append(size)
+
+    for (chosen, ties), sizes in runs.items():
+        label = "+".join(sizes)
+        folder = work / label
+        folder.mkdir(parents=True, exist_ok=True)
+        scripts = {}
+        for side, root in (("gold", source), ("gate", tree)):
+            script = [f"read_slang -DSYNTHESIS {chosen} --top {module} " + " ".join(str(root / name) for name in files),
+                      f"prep -top {module}", "memory_map", "opt_clean"]
+            for port in ties:
+                script += [f"delete -port {module}/{port}", f"cd {module}", f"connect -set {port} 0", "cd"]
+            scripts[side] = "\n".join(script)
+        config = folder / f"{module}.eqy"
+        config.write_text(EQY_CONFIG.format(depth=EQY_DEPTH, **scripts))
+        code, output, elapsed = run_command(f"eqy -k -j {EQY_JOBS} -f -d {folder / 'eqy'} {config}", folder, timeout)
+        (folder / "eqy.log").write_text(output)
+        reason = eqy_verdict(code, output, elapsed, folder / "eqy")
+        if reason:
+            return label, f"{label}: {reason}"
+    return "+".join(size for sizes in runs.values() for size in sizes), None
+
+
+def eqy_verdict(code, output, elapsed, workdir):
+    """None when eqy matched partitions and proved every one, else what it and the readers said. A
+    proof needs a nonzero count so that a design that was not read can never pass."""
+    if code is None:
+        return f"eqy timed out after {elapsed:.0f} s"
+    listing = workdir / "partition.list"
+    partitions = len(listing.read_text().splitlines()) if listing.exists() else 0
+    proved = len(re.findall(r"Successfully proved equivalence of partition ", output))
+    if code == 0 and partitions and proved == partitions and "DONE (PASS" in output:
+        return None
+    said = [text for text in output.splitlines() if re.search(r"Could not prove|ERROR|Error|DONE", text)]
+    for side in ("gold", "gate"):
+        log = workdir / f"{side}.log"
+        if log.exists():
+            said += [f"{side}: {text.strip()}" for text in log.read_text(errors="replace").splitlines()
+                     if re.search(r"error:", text)]
+    return f"eqy proved {proved} of {partitions} partitions (exit {code})\n" + "\n".join(said[-8:])
+
+
 def run_command(command, cwd, timeout):
     """Exit code (None after a time-out), output and wall time. A time-out ends the whole process
     group, because the compiler and simulator run as children of a shell."""
@@ -699,6 +808,14 @@ def run_one(row, out, timeout, cxx_opt):
     kind, name = row["test"].split(":", 1)
 
     if kind == "equiv":
+        start = time.monotonic()
+        sizes, reason = eqy_equiv(row, tree, out / "source", name, build, timeout)
+        if reason:
+            return "not-proved", line, sizes, time.monotonic() - start, reason
+        return "equivalent", line, sizes, time.monotonic() - start, ""
+
+    # Yosys equivalence by names, then the SymbiYosys miter, for faults that eqy cannot prove
+    if kind == "miter":
         product = (out / "source" / "rtl" / f"{name}.sv").read_text()
         sizes = ["large", "small"] if "NUM_RAILS" in module_parameters(product, name) else ["any"]
         total = 0.0
@@ -791,9 +908,16 @@ def dispatch(tasks, cores):
 def run(args):
     wall = time.monotonic()
     rows = read_table(Path(args.table))
-    selected = [row for row in rows if args.all or row["ci"] == "yes"]
+    selected = rows
+    problems = []
     if args.only:
-        selected = [row for row in selected if row["id"] in args.only.split(",")]
+        wanted = args.only.split(",")
+        problems += [f"{identifier} is not in {args.table}" for identifier in wanted
+                     if identifier not in {row["id"] for row in rows}]
+        selected = [row for row in rows if row["id"] in wanted]
+    else:
+        problems += [f"{row['id']} says ci={row['ci']}, and every row must run in CI" for row in rows
+                     if row["ci"] != "yes"]
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
     if not selected:
@@ -938,7 +1062,7 @@ def run(args):
         if row["id"] in gated:
             continue
         kind = row["test"].split(":", 1)[0]
-        cores = 1 if kind == "equiv" else 2
+        cores = {"equiv": EQY_JOBS, "miter": 1}.get(kind, 2)
         tasks.append(Task(2 if kind not in BENCHES else 0, cores, run_one, (row, out, args.timeout, args.cxx_opt),
                           single_done(row)))
     workers = max(1, args.jobs)
@@ -946,6 +1070,7 @@ def run(args):
 
     passed = 0
     failed = failed_setup
+    counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "other"), 0)
     for key, good in sorted(reference.items()):
         print(f"baseline {key[0]}:{key[2]} {key[1] if key[0] != 'unit' else ''} {'pass' if good else 'FAIL'}")
         failed += not good
@@ -966,15 +1091,19 @@ def run(args):
             print("    " + tail.strip().replace("\n", "\n    "))
         passed += good
         failed += not good
+        counts[label if label in counts else "other"] += 1
     waivers = sum(1 for row in rows if row["waiver"])
     if waivers > 2:
-        print(f"{waivers} waivers, at most 2 are allowed")
-        failed += 1
+        problems.append(f"{waivers} waivers, at most 2 are allowed")
+    for problem in problems:
+        print(problem)
+    failed += len(problems)
     for kind, size in builds:
         if f"build {kind} {size}" in timings:
             print(f"gated {kind} {size} build with {share} jobs and {args.cxx_opt}: "
                   f"{timings[f'build {kind} {size}']:.0f} s")
     print(f"wall time {time.monotonic() - wall:.0f} s with {workers} cores")
+    print(f"{args.table}: {len(selected)} rows run, " + ", ".join(f"{count} {name}" for name, count in counts.items()))
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -996,7 +1125,6 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=3600)
     run_parser.add_argument("--cxx-opt", default="-O0")
-    run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--only", default="")
     # Steps of a run, each started as its own process so that a time-out can end it
     compile_parser = commands.add_parser("compile")
