@@ -958,35 +958,49 @@ Mutants
 -------
 
 ``dv/mutants.tsv`` holds 30 one-line faults, drawn by ``scripts/mutants.py`` with ``shuf`` across
-the seven units, half in control logic, and all 30 run in CI. The script copies the tree once,
-finds each row's line by its text (nearest to the recorded number when edits have moved it),
-applies the fault and runs the named check:
+the seven units, half in control logic. Every row runs in CI, so every row must say ``ci=yes``,
+and a run without ``--only`` fails when one does not. The script copies the tree once, finds each
+row's line by its text (nearest to the recorded number when edits have moved it), applies the
+fault and runs the named check:
 
 * ``unit:<name>`` runs that unit testbench.
 * ``top:<test>`` runs that one test with its own cycle limit, on the large build unless the test
   runs only on the small one.
-* ``equiv:<module>`` proves the mutated module equivalent to the original, for both builds when it
-  has a rail count. Yosys first matches the two by names (``equiv_struct``, ``equiv_simple``,
-  ``equiv_induct``). If that fails, a SymbiYosys miter checks the outputs and every register from
-  reset by k-induction of depth 4 and lets registers differ only in the cycle after a reset. A
-  one-rail build holds the phase-to-rail map at zero, so the proofs tie it there.
+* ``equiv:<module>`` proves the mutated module equivalent to the original with eqy. The script
+  writes an ``.eqy`` file into the row's build folder for every distinct set of build parameters
+  that the module takes (the regulator's two rail counts at four phases, the DPC's two shipped
+  builds) and reads both sides with ``read_slang -DSYNTHESIS``. A one-rail regulator build holds
+  the phase-to-rail map at zero, so its proofs tie that input there. Only eqy's ``sby`` strategy
+  is used, because its ``sat`` strategy passed a register whose reset value had been changed.
+* ``miter:<module>`` is the older method, kept for the one fault that eqy cannot prove. Yosys
+  first matches the two modules by names (``equiv_struct``, ``equiv_simple``, ``equiv_induct``).
+  If that fails, a SymbiYosys miter checks the outputs and every register from reset by
+  k-induction of depth 4 and lets registers differ only in the cycle after a reset.
 
-Unit and equivalence rows each get a copy, because each builds and runs in under a minute. A
-top-level build takes several minutes, so the top-level rows share one gated copy, built once per
-size a row needs, in which every fault sits behind a run-time selector (``+NVR_MUTANT=<n>``, 17
-for M17). The script rewrites a row's line as an ``if``/``else`` of the new and old statement, a
-ternary inside an ``if`` condition, or a ternary around the smallest operand that holds the fault.
-The last form is used only for operators that keep width and signedness (not for a dropped ``!``),
-so at a row's number the copy behaves exactly like that row alone and at 0 like the original. A
-row that fits none of the forms, or shares its line with another row, gets its own copy and build,
-and the run prints which rows do.
+An eqy proof counts only when the mutated file differs from the original, eqy matched at least one
+partition and it proved every one. An unproved partition, a read error or a time-out reports
+``not-proved``, and the reader's error lines are printed with the row.
+
+Unit and equivalence rows each get a copy of their own. A top-level build takes several minutes, so
+the top-level rows share one gated copy, built once per size a row needs, in which every fault sits
+behind a run-time selector (``+NVR_MUTANT=<n>``, 17 for M17). The script rewrites a row's line as
+an ``if``/``else`` of the new and old statement, a ternary inside an ``if`` condition, or a ternary
+around the smallest operand that holds the fault. The last form is used only for operators that
+keep width and signedness (not for a dropped ``!``), so at a row's number the copy behaves exactly
+like that row alone and at 0 like the original. A row that fits none of the forms, or shares its
+line with another row, gets its own copy and build, and the run prints which rows do.
 
 Each test named by a top-level row also runs on the gated build with ``+NVR_MUTANT=0``, and each
 unit testbench on the unmodified copy. A mutant counts as killed only when its test fails with the
-fault and this baseline passes, and otherwise the row reports ``no-baseline``, which fails
-``make mutants``. A failed check, a failed assertion or the cycle watchdog is a kill. A build
-error, a crash, a run without a result line, a wall-clock time-out (one hour per step) or a line
-that can no longer be found fails ``make mutants``.
+fault and this baseline passes, and otherwise the row reports ``no-baseline``. A failed check, a
+failed assertion or the cycle watchdog is a kill. A build error, a crash, a run without a result
+line, a wall-clock time-out (one hour per step) or a line that can no longer be found is no kill.
+
+A run ends with a line for its table (``dv/mutants.tsv: 30 rows run, ...``) that counts the rows
+killed, equivalent, waived, survived and other, and then the usual ``N passed, M failed``.
+``other`` counts the rows that ended in ``error``, ``timeout``, ``not-proved``, ``no-baseline``,
+``line-gone`` or ``no-test``. A survivor without a waiver, any row in ``other``, a ``ci=no`` row
+and more than two waived rows in the table each fail the run.
 
 The gated builds start first and share ``MUTANT_JOBS``, with one C++ compile job per 5 GiB of
 memory, and the test runs and unit and equivalence rows take the free cores. Before a copy is
@@ -994,13 +1008,14 @@ built, every test program that none of its rows runs is removed from it, because
 are nearly all of the testbench C++.
 
 Two rows are waived, M09 and M10, with their reasons in the table. M06 (reset value of
-``pulsed_r``) and M25 (``NUM_RAILS > 1`` to ``>= 1``) are proved equivalent instead. M06 cannot be
-seen because the phase is not running in the first cycle after reset, and M25 elaborates to the
-same logic in the large build and differs only in a map that the small build holds at zero. M19
-(clipped averages), M27 (UV sample run with ``UV_COUNT`` above 1) and M30 (protection commit delay)
-survived their first tests. M19 now runs against ``sharing_1m``, whose balance fails with the share
-integrators never updating. M27 and M30 got directed tests of their own, ``uv_count_consecutive``
-and ``window_narrow_after_commit``.
+``pulsed_r``) and M25 (``NUM_RAILS > 1`` to ``>= 1``) are proved equivalent instead. M25 elaborates
+to the same logic in the large build and differs only in a map that the small build holds at zero,
+and eqy proves it at both builds. M06 cannot be seen because the phase is not running in the first
+cycle after reset. eqy matches ``pulsed_r`` by name and finds that register itself different, so it
+proves 272 of 273 partitions, and M06 keeps the miter. M19 (clipped averages), M27 (UV sample run
+with ``UV_COUNT`` above 1) and M30 (protection commit delay) survived their first tests. M19 now
+runs against ``sharing_1m``, whose balance fails with the share integrators never updating. M27 and
+M30 got directed tests of their own, ``uv_count_consecutive`` and ``window_narrow_after_commit``.
 
 Coverage
 --------
