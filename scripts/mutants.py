@@ -89,7 +89,9 @@ BUILD_PARAMS = {
 }
 
 # Only the sby strategy, because eqy's sat strategy passed a register whose reset value differs.
-# Tables that synthesis turns into ROMs are mapped to logic, which the sby strategy needs.
+# Tables that synthesis turns into ROMs are mapped to logic, which the sby strategy needs. Names of
+# nets that only alias others (a slice or a zero-extended register) are purged, because as match
+# points they hide from a partition how the nets it reads relate.
 EQY_CONFIG = """[gold]
 {gold}
 
@@ -518,7 +520,7 @@ def eqy_equiv(row, tree, source, module, work, timeout):
         scripts = {}
         for side, root in (("gold", source), ("gate", tree)):
             script = [f"read_slang -DSYNTHESIS {chosen} --top {module} " + " ".join(str(root / name) for name in files),
-                      f"prep -top {module}", "memory_map", "opt_clean"]
+                      f"prep -top {module}", "memory_map", "opt_clean -purge"]
             for port in ties:
                 script += [f"delete -port {module}/{port}", f"cd {module}", f"connect -set {port} 0", "cd"]
             scripts[side] = "\n".join(script)
