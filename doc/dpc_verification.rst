@@ -317,9 +317,12 @@ Command                   What it runs
 ``make test-dpc-top``     every top-level test on both builds, into ``build/dpc``, with
                           ``TEST_JOBS`` runs in parallel
 ``make test-dpc``         the three above, and part of ``make test``
-``make mutants-dpc``      the ``ci=yes`` rows of ``dv/dpc/mutants.tsv`` (part of ``make ci``),
-                          or the rows ``MUTANT_ROWS`` selects (``--all`` for every row,
-                          ``--all --only M03,M17`` for some), each against its named test
+``make mutants-dpc``      every row of ``dv/dpc/mutants.tsv`` (part of ``make ci``), or the
+                          rows ``MUTANT_ROWS`` selects (``--only M03,M17``), each against its
+                          named test or, for ``equiv:<module>``, proved equivalent by eqy at
+                          both builds. A ``ci=no`` row fails the run. The last two lines count
+                          the rows killed, equivalent, waived, survived and other, and give
+                          ``N passed, N failed``
 ``make formal-dpc``       the DPC's proofs in ``dv/dpc/formal``, one task per job
 ========================  ======================================================================
 
@@ -624,9 +627,11 @@ Not yet covered
   ``make formal`` or CI yet.
 * The DPC has no cover points. ``make test-dpc-units`` and ``make test-dpc-top`` take no coverage
   flag, and ``make coverage`` measures no DPC lines or branches.
-* Twenty rows of ``dv/dpc/mutants.tsv`` are killed by their tests and run in CI. Ten survive
-  (M03, M07, M10, M11, M13, M14, M21, M24, M25, M30), have no new test and no equivalence proof,
-  and stay out of CI.
+* Twenty rows of ``dv/dpc/mutants.tsv`` are killed by their tests, and eqy proves M07, M14, M21
+  and M30 equivalent. M03, M11, M24 and M25 survive their tests. M10 and M13 survive the clock
+  unit testbench, and eqy cannot take them because ``read_slang`` refuses their copies (an index
+  past the end of an array in a generate loop). Every row runs in CI, so ``make mutants-dpc``
+  fails until each of these six has a test, a proof or a waiver.
 * The trace has no record for the averages and margins. The model checks them only where a test
   reads ``AVG1``, ``AVG2``, ``MARGIN1`` or ``MARGIN2``, not in every window.
 * No top-level test writes a second ``COMMIT`` in the last cycle of a window while one is

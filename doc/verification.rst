@@ -972,6 +972,8 @@ fault and runs the named check:
   builds) and reads both sides with ``read_slang -DSYNTHESIS``. A one-rail regulator build holds
   the phase-to-rail map at zero, so its proofs tie that input there. Only eqy's ``sby`` strategy
   is used, because its ``sat`` strategy passed a register whose reset value had been changed.
+  Names of nets that only alias others are purged before eqy matches the two sides, because such
+  a match point hides from a partition how the nets it reads relate.
 * ``miter:<module>`` is the older method, kept for the one fault that eqy cannot prove. Yosys
   first matches the two modules by names (``equiv_struct``, ``equiv_simple``, ``equiv_induct``).
   If that fails, a SymbiYosys miter checks the outputs and every register from reset by
