@@ -1014,7 +1014,7 @@ Two rows are waived, M09 and M10, with their reasons in the table. M06 (reset va
 to the same logic in the large build and differs only in a map that the small build holds at zero,
 and eqy proves it at both builds. M06 cannot be seen because the phase is not running in the first
 cycle after reset. eqy matches ``pulsed_r`` by name and finds that register itself different, so it
-proves 272 of 273 partitions, and M06 keeps the miter. M19 (clipped averages), M27 (UV sample run
+proves 123 of 124 partitions, and M06 keeps the miter. M19 (clipped averages), M27 (UV sample run
 with ``UV_COUNT`` above 1) and M30 (protection commit delay) survived their first tests. M19 now
 runs against ``sharing_1m``, whose balance fails with the share integrators never updating. M27 and
 M30 got directed tests of their own, ``uv_count_consecutive`` and ``window_narrow_after_commit``.
