@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build and run the nvr_dpc_clock unit testbench at the large and small domain counts
+# Build and run the nvr_dpc_clock unit testbench at both domain counts, with either clock gate
 set -u
 
 if [ $# -ne 1 ]; then
@@ -13,14 +13,23 @@ root=$(cd "$unit/../../.." && pwd)
 # Registers without a reset start from random values, from a fixed seed
 random_init="+verilator+rand+reset+2 +verilator+seed+1"
 
+# The layout flow maps the gate to the ASAP7 cell, whose test enable no other simulation reaches.
+# We build that branch too, against our model of the cell, so a wrong tie of SE fails here.
+configurations="clock_d4 clock_d1 clock_asap7_d4 clock_asap7_d1"
+
 passed=0
 failed=0
-for domains in 4 1; do
-  name=clock_d$domains
+for name in $configurations; do
+  domains=${name##*_d}
+  cell=()
+  if [[ $name == clock_asap7_* ]]; then
+    cell=(+define+NVR_ASAP7_ICG "$unit/ICGx1_ASAP7_75t_R.sv")
+  fi
+
   mkdir -p "$build/$name"
   if ! verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --assert -O2 -CFLAGS -O1 \
     --timescale 1ps/1ps --x-initial unique --x-assign unique --top-module nvr_dpc_clock_tb -GNUM_DOMAINS=$domains \
-    --Mdir "$build/$name/obj" "$root/rtl/nvr_dpc_pkg.sv" "$root/rtl/nvr_dpc_clock_gate.sv" \
+    --Mdir "$build/$name/obj" "${cell[@]}" "$root/rtl/nvr_dpc_pkg.sv" "$root/rtl/nvr_dpc_clock_gate.sv" \
     "$root/rtl/nvr_dpc_clock_domain.sv" "$root/rtl/nvr_dpc_clock.sv" "$unit/nvr_dpc_clock_tb.sv" \
     > "$build/$name/build.log" 2>&1; then
     echo "$name: build failed, see $build/$name/build.log"
