@@ -257,9 +257,30 @@ bring the carries within a few cycles. Then follow 300,000 cycles of random segm
 3,000 cycles long, in one of three modes: an emulated droop unit with holds, entries and holds
 toggled independently, or quiet. Ratio settings are drawn with a bias toward the floor, the top
 and values above 65536, and the ramp step and interval include 0. The enable toggles rarely, as a
-commit would, and a reset comes now and then in mid-traffic. ``dv/dpc/unit/run_clock.sh`` builds
-the testbench for four domains and for one, each from random initial register values, and fails
-on a mismatch or a failed assertion.
+commit would, and a reset comes now and then in mid-traffic.
+
+``dv/dpc/unit/run_clock.sh`` builds and runs the testbench in four configurations, each from
+random initial register values, and fails on a mismatch or a failed assertion:
+
+==================  =======  ===========================================================
+Configuration       Domains  Clock gate
+==================  =======  ===========================================================
+``clock_d4``        4        latch and AND gate, as in every other simulation
+``clock_d1``        1        latch and AND gate
+``clock_asap7_d4``  4        ``ICGx1_ASAP7_75t_R`` with ``SE`` tied to 0
+``clock_asap7_d1``  1        ``ICGx1_ASAP7_75t_R`` with ``SE`` tied to 0
+==================  =======  ===========================================================
+
+The ASAP7 configurations define ``NVR_ASAP7_ICG`` as the layout flow does, so
+``nvr_dpc_clock_gate`` instantiates the integrated clock-gate cell. No other simulation compiles
+that branch. A wrong tie of the test enable would pass every other test, while on the chip the
+domain clocks would never stop. Mutant M11 ties ``SE`` to 1, and the gated-edge check catches it.
+
+The PDK's own Verilog model lies outside the repository, so we do not compile it.
+``dv/dpc/unit/ICGx1_ASAP7_75t_R.sv`` models the function of the cell's Liberty statetable
+instead. An internal latch takes ``ENA`` or ``SE`` while ``CLK`` is low and holds while it is
+high, and ``GCLK`` is ``CLK`` and the latch. Like the registers, the latch has no reset and starts
+from a random value.
 
 Default PI gains
 ----------------
@@ -312,7 +333,8 @@ Running the tests
 Command                   What it runs
 ========================  ======================================================================
 ``make test-dpc-model``   the model self-checks
-``make test-dpc-units``   the clock unit testbench at four domains and one, into
+``make test-dpc-units``   the clock unit testbench at four domains and one, each with the
+                          simulation gate and with the ASAP7 cell model, into
                           ``build/dpc_unit``
 ``make test-dpc-top``     every top-level test on both builds, into ``build/dpc``, with
                           ``TEST_JOBS`` runs in parallel
