@@ -468,6 +468,14 @@ that the test covers.
        clear after strobing ends the ceiling, a masked sensor is not lost, a domain with all
        sensors masked has no droop response
      - directed case, error cases, P15
+   * - emergency_held_without_strobe
+     - both
+     - an emergency code and then no strobe from its sensor for 20 cycles, for ``SENSOR_TIMEOUT - 1``
+       with the whole domain silent, and for 30 before a second emergency code, with codes above the
+       level on the port meanwhile. One entry and one forced skip each, and the alert, ``H_e``,
+       ``RATIO`` and every enable held until the code at the level plus ``HOLD``. Codes below the
+       level without a strobe are ignored
+     - droop response
    * - lowest_margin
      - both
      - ``LOWEST`` sees a code at ``t + 2`` and not at ``t + 1``, keeps the read-cycle code, clamps

@@ -57,6 +57,7 @@ TESTS = [
     Test("throttle_during_ramp", BOTH, model=True),
     Test("emergencies_all_domains", ("large",), model=True),
     Test("sensor_lost_masked", BOTH, model=True),
+    Test("emergency_held_without_strobe", BOTH, model=True),
     Test("lowest_margin", BOTH, model=True),
     Test("isolation_record", ("large",), model=True, plusargs=[RECORDING]),
     Test("isolation_busy", ("large",), model=True, plusargs=[REPLAY]),

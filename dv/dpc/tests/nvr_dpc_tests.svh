@@ -59,6 +59,7 @@ endfunction
 `NVR_DPC_TEST(throttle_during_ramp)
 `NVR_DPC_TEST(emergencies_all_domains)
 `NVR_DPC_TEST(sensor_lost_masked)
+`NVR_DPC_TEST(emergency_held_without_strobe)
 `NVR_DPC_TEST(lowest_margin)
 `NVR_DPC_TEST(isolation_record)
 `NVR_DPC_TEST(isolation_busy)

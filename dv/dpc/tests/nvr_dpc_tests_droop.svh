@@ -687,6 +687,152 @@ task automatic test_sensor_lost_masked();
   check_emergency_counts();
 endtask
 
+// Held emergency state across missing strobes, with the domain at 65536 before the code
+localparam int HELD_LEVEL = 100;
+localparam int HELD_HOLD = 40;
+localparam int HELD_TIMEOUT = 64;
+localparam int HELD_RATIO = 16384;
+
+// An emergency code in cycle t, then no strobe for the gap while the code lines move above the
+// level, then a second emergency code if asked and a code at exactly the level. The state holds
+// until that code is registered, so the alert lasts to its cycle plus HOLD + 1.
+task automatic held_emergency(input int domain, input int sensor, input int gap, input logic domain_silent,
+                              input logic second_code, inout int entries);
+  int first;
+  int exit_offset;
+  int last;
+  int wrong_alert;
+  int alert_errors;
+  int wrong_enable;
+  longint t;
+  string what;
+  logic alert[];
+  logic [31:0] status;
+  logic [31:0] ratio;
+  first = domain * SENSORS_PER_DOMAIN;
+  exit_offset = gap + 1 + int'(second_code);
+  last = exit_offset + HELD_HOLD + 3;
+  alert = new[last + 1];
+  align();
+  t = cycle;
+
+  fork
+    for (int j = 0; j <= last; j++) begin
+      if (j == 0) begin
+        u_sensors.forced[sensor] = HELD_LEVEL - 10;
+      end else if (j <= gap) begin
+        for (int k = first; k < first + SENSORS_PER_DOMAIN; k++) begin
+          if (k != sensor && !domain_silent) continue;
+          u_sensors.silent[k] = 1'b1;
+          u_sensors.forced[k] = HELD_LEVEL + (j * 53 + k * 11) % (256 - HELD_LEVEL);
+        end
+      end else begin
+        for (int k = first; k < first + SENSORS_PER_DOMAIN; k++) begin
+          u_sensors.silent[k] = 1'b0;
+          u_sensors.forced[k] = 150;
+        end
+        if (second_code && j == gap + 1) u_sensors.forced[sensor] = HELD_LEVEL - 10;
+        if (j == exit_offset) u_sensors.forced[sensor] = HELD_LEVEL;
+      end
+      @(negedge clk);
+      alert[j] = droop_alert;
+      @(posedge clk);
+    end
+    begin
+      reg_read_at(t + gap - 4, domain_reg(domain, DREG_STATUS), status);
+      reg_read_at(t + gap, domain_reg(domain, DREG_RATIO), ratio);
+    end
+  join
+  @(negedge clk);
+  entries++;
+
+  // Alert and emergency hold
+  wrong_alert = -1;
+  alert_errors = 0;
+  for (int j = last; j >= 0; j--)
+    if (alert[j] != (j >= 2 && j <= exit_offset + 1 + HELD_HOLD)) begin
+      wrong_alert = j;
+      alert_errors++;
+    end
+  check(wrong_alert < 0, $sformatf("domain %0d, gap %0d: o_droop_alert %0d in cycle t + %0d", domain, gap,
+                                   wrong_alert < 0 ? 0 : alert[wrong_alert], wrong_alert));
+  check(status[3:0] == 4'(1 << DST_EMERGENCY), $sformatf("domain %0d, gap %0d: DSTATUS 0x%08h late in the gap",
+                                                         domain, gap, status));
+  check(ratio == HELD_RATIO, $sformatf("domain %0d, gap %0d: RATIO %0d at the end of the gap", domain, gap, ratio));
+
+  // One forced skip, then every fourth edge at the emergency ratio until the hold ends
+  wrong_enable = -1;
+  for (int j = last; j >= 0; j--)
+    if (enable_at(domain, t + j) != (j <= 1 || (j >= 6 && (j - 6) % 4 == 0))) wrong_enable = j;
+  check(wrong_enable < 0, $sformatf("domain %0d, gap %0d: E(t + %0d) is %0d", domain, gap, wrong_enable,
+                                    wrong_enable < 0 ? 0 : enable_at(domain, t + wrong_enable)));
+  what = $sformatf("domain %0d sensor %0d, gap %0d", domain, sensor, gap);
+  if (domain_silent) what = {what, ", whole domain silent"};
+  if (second_code) what = {what, ", second code"};
+  $display("held emergency, %s: alert expected from t + 2 to t + %0d, %0d cycles differ", what,
+           exit_offset + 1 + HELD_HOLD, alert_errors);
+
+  reg_read_check(domain_reg(domain, DREG_EMERG_EVENTS), entries, 32'hFFFF_FFFF,
+                 $sformatf("domain %0d emergency entries", domain));
+  reg_read_check(REG_SENSOR_LOST, 0);
+  wait_full_ratio(domain);
+  cycles(20);
+endtask
+
+task automatic test_emergency_held_without_strobe();
+  int entries[NUM_DOMAINS];
+  begin_test();
+  force_all(150);
+  droop_settings(HELD_LEVEL, 0, 4, HELD_RATIO, 49152, HELD_HOLD);
+  reg_write(REG_SENSOR_TIMEOUT, HELD_TIMEOUT);
+  reg_write(REG_RAMP_STEP, 8192);
+  reg_write(REG_RAMP_INTERVAL, 4);
+  reg_write(REG_WINDOW, 1024);
+  enable_dpc();
+  cycles(50);
+
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    int first;
+    int last;
+    longint t;
+    first = d * SENSORS_PER_DOMAIN;
+    last = first + SENSORS_PER_DOMAIN - 1;
+    entries[d] = 0;
+
+    // The rest of the domain strobes above the level through the gap
+    held_emergency(d, first, 20, 1'b0, 1'b0, entries[d]);
+
+    // The whole domain silent for the longest gap that is not yet a timeout
+    held_emergency(d, first, HELD_TIMEOUT - 1, 1'b1, 1'b0, entries[d]);
+
+    // A second emergency code after the gap is no new entry
+    held_emergency(d, last, 30, 1'b0, 1'b1, entries[d]);
+
+    // Codes below the level without a strobe are ignored
+    align();
+    t = cycle;
+    for (int j = 0; j < 60; j++) begin
+      u_sensors.silent[first] = j < 30;
+      u_sensors.forced[first] = j < 30 ? (j * 37) % HELD_LEVEL : 150;
+      @(negedge clk);
+      check(!droop_alert, $sformatf("domain %0d: o_droop_alert from a code without a strobe", d));
+      @(posedge clk);
+    end
+    @(negedge clk);
+    for (int j = 0; j < 60; j++)
+      check(enable_at(d, t + j), $sformatf("domain %0d: E(t + %0d) withheld after codes without a strobe", d, j));
+    reg_read_check(domain_reg(d, DREG_EMERG_EVENTS), entries[d], 32'hFFFF_FFFF,
+                   $sformatf("domain %0d emergency entries", d));
+  end
+
+  check_emergency_counts();
+  reg_read_check(REG_STATUS, 32'(1 << ST_EMERGENCY), 32'(1 << ST_EMERGENCY) | 32'(1 << ST_SENSOR_LOST));
+  for (int d = 0; d < NUM_DOMAINS; d++)
+    check(monitor_skips[d] == 3 && monitor_responses[d] == 3,
+          $sformatf("domain %0d: %0d forced skips, %0d responses checked, expected 3", d, monitor_skips[d],
+                    monitor_responses[d]));
+endtask
+
 // LOWEST tracks the trimmed minimum since the last read, whether or not the DPC is enabled
 task automatic test_lowest_margin();
   logic [31:0] data;
