@@ -651,6 +651,16 @@ def test_pi():
     integrator, cap = pi_step(2000 << 16, -(1 << 24), 0, 256, 0, 4000)
     expect((integrator, cap) == (4000 << 16, 4000), "floor follows RATIO_MIN")
 
+    # Hold at the top with I below its clamp: KP 4, KI 1 and PI_SHIFT 2 give p = m and q = m / 4, so
+    # I + p lands at both ends of the ratio step of 65536 and just below it
+    below = one - (1 << 22)
+    expect(pi_step(below, 1 << 22, 4, 1, 2, 1024) == (below, 65536), "holds with I + p at exactly 2^32")
+    expect(pi_step(below, (1 << 22) + 65535, 4, 1, 2, 1024) == (below, 65536), "holds with I + p at 2^32 + 65535")
+    expect(pi_step(below, (1 << 22) - 1, 4, 1, 2, 1024) == (below + (1 << 20) - 1, 65536),
+           "takes I + q with I + p at 2^32 - 1")
+    expect(pi_step(below, -(1 << 22), 4, 1, 2, 1024) == (below - (1 << 20), 65392), "held integrator in the next window")
+    expect(pi_step(one - (3 << 20), -(1 << 22), 4, 1, 2, 1024)[1] == 65408, "a moved one gives another cap ratio")
+
     # I + p needs 49 bits at the extreme product
     expect(pi_step(one, -(1 << 31), -32768, 0, 0, 1024) == (one, 65536), "largest p saturates the ratio high")
     expect(pi_step(one, -(1 << 31), 32767, 0, 0, 1024) == (one, 1024), "largest negative p saturates it low")
