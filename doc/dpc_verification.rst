@@ -512,6 +512,12 @@ that the test covers.
      - both
      - the same on ``PL2``, at the designed ``K2``
      - directed case
+   * - cap_hold_at_top
+     - both
+     - the integrator below its clamp holds with ``I + p`` at 2^32 and at 2^32 + 65535 and takes
+       ``I + q`` at 2^32 - 1, each told apart by the cap ratio of the next window under a negative
+       margin
+     - power cap
    * - telem_stale_fallback
      - both
      - ``AVG1`` follows ``WINDOW_MEAS`` while fresh and ``WINDOW_EST`` while a rail is stale, the

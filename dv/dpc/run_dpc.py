@@ -70,6 +70,7 @@ TESTS = [
     Test("cap_off_commit", BOTH, model=True),
     Test("cap_gain_extremes", BOTH, model=True),
     Test("ratio_min_clamp", BOTH, model=True),
+    Test("cap_hold_at_top", BOTH, model=True),
     Test("telem_stale_fallback", BOTH, model=True),
     Test("peak_current", BOTH, model=True),
     Test("commit_at_window_end", BOTH, model=True),

@@ -71,6 +71,7 @@ endfunction
 `NVR_DPC_TEST(cap_off_commit)
 `NVR_DPC_TEST(cap_gain_extremes)
 `NVR_DPC_TEST(ratio_min_clamp)
+`NVR_DPC_TEST(cap_hold_at_top)
 `NVR_DPC_TEST(telem_stale_fallback)
 `NVR_DPC_TEST(peak_current)
 `NVR_DPC_TEST(commit_at_window_end)

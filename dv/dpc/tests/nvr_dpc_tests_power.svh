@@ -495,6 +495,29 @@ function automatic void cap_reference_off();
   cap_expected = RATIO_ONE;
 endfunction
 
+// One PI update of the cap. It returns the cap ratio, and the whole part of I + p and the
+// integral step q that the hold decision saw.
+function automatic int cap_pi_update(inout longint integrator, input longint margin, input longint kp,
+                                     input longint ki, input int shift, input longint floor_ratio,
+                                     output longint whole, output longint q);
+  longint p;
+  longint upper;
+  longint ratio;
+  upper = longint'(RATIO_ONE) << 16;
+  p = (kp * margin) >>> shift;
+  q = (ki * margin) >>> shift;
+  whole = (integrator + p) >>> 16;
+  if (!((whole >= RATIO_ONE && q > 0) || (whole <= floor_ratio && q < 0))) integrator += q;
+  if (integrator < floor_ratio << 16) integrator = floor_ratio << 16;
+  if (integrator > upper) integrator = upper;
+  ratio = (integrator + p) >>> 16;
+  return int'(ratio < floor_ratio ? floor_ratio : (ratio > RATIO_ONE ? RATIO_ONE : ratio));
+endfunction
+
+// Hold decision of the last reference window
+longint cap_whole;
+longint cap_increment;
+
 // One window computation with the active settings of cycle w + 1. No test here commits a new
 // WINDOW while the cap runs, so no window is skipped.
 function automatic void cap_reference_window();
@@ -505,10 +528,6 @@ function automatic void cap_reference_window();
   longint floor_ratio;
   longint kp;
   longint ki;
-  longint p;
-  longint q;
-  longint sum;
-  longint upper;
   int shift;
   if (!cap_running()) begin
     cap_reference_off();
@@ -526,18 +545,10 @@ function automatic void cap_reference_window();
   end
   floor_ratio = longint'(active_reg(REG_RATIO_MIN) & 32'h1FFFF);
   floor_ratio = floor_ratio < RATIO_FLOOR ? RATIO_FLOOR : (floor_ratio > RATIO_ONE ? RATIO_ONE : floor_ratio);
-  upper = longint'(RATIO_ONE) << 16;
   kp = longint'($signed(gains[15:0]));
   ki = longint'($signed(gains[31:16]));
   shift = int'(active_reg(REG_PI_SHIFT) & 32'h1F);
-  p = (kp * margin) >>> shift;
-  q = (ki * margin) >>> shift;
-  sum = (cap_integrator + p) >>> 16;
-  if (!((sum >= RATIO_ONE && q > 0) || (sum <= floor_ratio && q < 0))) cap_integrator += q;
-  if (cap_integrator < floor_ratio << 16) cap_integrator = floor_ratio << 16;
-  if (cap_integrator > upper) cap_integrator = upper;
-  sum = (cap_integrator + p) >>> 16;
-  cap_expected = int'(sum < floor_ratio ? floor_ratio : (sum > RATIO_ONE ? RATIO_ONE : sum));
+  cap_expected = cap_pi_update(cap_integrator, margin, kp, ki, shift, floor_ratio, cap_whole, cap_increment);
 endfunction
 
 // Next publish against the reference, and CAP_RATIO read after it
@@ -731,4 +742,57 @@ task automatic test_ratio_min_clamp();
     $display("RATIO_MIN %0d acts as %0d: cap at %0d, %0d one window after the margin turned positive", floors[j],
              effective, effective, cap_expected);
   end
+endtask
+
+// Hold at the top clamp while I itself is below it. KP 4, KI 1 and PI_SHIFT 2 make p equal to the
+// margin and q a quarter of it, so a margin of 2^32 - I + offset puts I + p at 2^32 + offset.
+// Offsets 0 and 65535 are the ends of the ratio step of 65536, where the integrator must hold,
+// and -1 lies in the step below, where it must take I + q.
+localparam longint HOLD_LEAKAGE = 64'd1 << 24;
+localparam longint HOLD_DROP = 64'd1 << 22;
+localparam int HOLD_KP = 4;
+localparam int HOLD_KI = 1;
+localparam int HOLD_SHIFT = 2;
+
+task automatic cap_top_case(input longint offset);
+  longint upper;
+  longint previous;
+  longint alternative;
+  longint whole;
+  longint step;
+  logic hold;
+  int alternative_cap;
+  string place;
+  upper = longint'(RATIO_ONE) << 16;
+  hold = offset >= 0;
+  place = $sformatf("I + p at 2^32 %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+  previous = cap_integrator;
+  check(previous < upper, "integrator at its clamp before the case");
+  cap_commit_limit(HOLD_LEAKAGE + upper - previous + offset);
+  cap_window_check(place);
+  check(cap_whole == (hold ? RATIO_ONE : RATIO_ONE - 1) && cap_increment > 0,
+        $sformatf("%s: whole part %0d with q %0d", place, cap_whole, cap_increment));
+  check(cap_integrator == (hold ? previous : previous + cap_increment),
+        $sformatf("%s: integrator %0d from %0d", place, cap_integrator, previous));
+  check(cap_published == RATIO_ONE, $sformatf("%s: cap ratio %0d", place, cap_published));
+
+  // A negative margin brings the output off the clamp, where the alternative outcome would show
+  alternative = hold ? (previous + cap_increment > upper ? upper : previous + cap_increment) : previous;
+  alternative_cap = cap_pi_update(alternative, -HOLD_DROP, HOLD_KP, HOLD_KI, HOLD_SHIFT, RATIO_FLOOR, whole, step);
+  cap_commit_limit(HOLD_LEAKAGE - HOLD_DROP);
+  cap_window_check($sformatf("negative margin after %s", place));
+  check(alternative_cap != cap_expected,
+        $sformatf("%s: cap ratio %0d whether or not the integrator held", place, cap_expected));
+  $display("%s with I %0d below the clamp: integrator %0s, next cap ratio %0d, %0d had it %0s", place,
+           upper - previous, hold ? "held" : "took I + q", cap_published, alternative_cap, hold ? "moved" : "held");
+  cap_windows(2, "negative margin");
+endtask
+
+task automatic test_cap_hold_at_top();
+  begin_test();
+  cap_reference_setup(HOLD_LEAKAGE, HOLD_KP, HOLD_KI, HOLD_SHIFT, RATIO_FLOOR, HOLD_LEAKAGE - HOLD_DROP);
+  cap_windows(4, "integrator below the clamp");
+  cap_top_case(0);
+  cap_top_case(65535);
+  cap_top_case(-1);
 endtask
