@@ -98,13 +98,48 @@ EQY_CONFIG = """[gold]
 [gate]
 {gate}
 
-[strategy sby]
+{sections}[strategy sby]
 use sby
 depth {depth}
-engine smtbmc yices
+engine {engine}
 """
 EQY_DEPTH = 10
 EQY_JOBS = 2
+
+
+@dataclasses.dataclass(frozen=True)
+class EqySettings:
+    gate_read: str = ""
+    unmatched: tuple = ()
+    group: str = ""
+    engine: str = "smtbmc yices"
+
+
+# Rows whose proof needs more than the plain name-matched partitions, by file and row id.
+# An out-of-range generate index is an error in slang, so the gate of DPC M10 and M13 is read with
+# that error as a warning, and eqy then shows that the extra driver is dropped. A cut at a matched
+# register loses an invariant that the proof needs, so those names stay inside one partition: the
+# clamp of floor_r to 1024..65536 for DPC M24, and for regulator M10 that base_period_r is read
+# only while running_r, which the start that sets running_r also loads.
+EQY_ROWS = {
+    ("rtl/nvr_dpc_clock_domain.sv", "M10"): EqySettings(gate_read="-Wno-error=index-oob"),
+    ("rtl/nvr_dpc_clock_domain.sv", "M13"): EqySettings(gate_read="-Wno-error=index-oob"),
+    ("rtl/nvr_dpc_cap.sv", "M24"): EqySettings(unmatched=("floor_r", "whole_floor", "integrator_low")),
+    ("rtl/nvr_dpwm_phase.sv", "M10"): EqySettings(
+        unmatched=("base_period_r", "base_period_nxt", "running_r", "running_nxt", "start_first", "start_now"),
+        group="frozen|o_settled|o_running", engine="abc pdr"),
+}
+
+
+def eqy_sections(settings):
+    """The [match] and [collect] sections of a row's settings."""
+    text = ""
+    if settings.unmatched:
+        text += "[match *]\n" + "".join(f"{side}-nomatch {name}\n" for name in settings.unmatched
+                                        for side in ("gold", "gate")) + "\n"
+    if settings.group:
+        text += f"[collect *]\ngroup /({settings.group})/\n\n"
+    return text
 
 
 @dataclasses.dataclass(frozen=True)
@@ -517,15 +552,19 @@ def eqy_equiv(row, tree, source, module, work, timeout):
         label = "+".join(sizes)
         folder = work / label
         folder.mkdir(parents=True, exist_ok=True)
+        settings = EQY_ROWS.get((row["file"], row["id"]), EqySettings())
         scripts = {}
         for side, root in (("gold", source), ("gate", tree)):
-            script = [f"read_slang -DSYNTHESIS {chosen} --top {module} " + " ".join(str(root / name) for name in files),
+            relaxed = f" {settings.gate_read}" if side == "gate" and settings.gate_read else ""
+            script = [f"read_slang -DSYNTHESIS{relaxed} {chosen} --top {module} "
+                      + " ".join(str(root / name) for name in files),
                       f"prep -top {module}", "memory_map", "opt_clean -purge"]
             for port in ties:
                 script += [f"delete -port {module}/{port}", f"cd {module}", f"connect -set {port} 0", "cd"]
             scripts[side] = "\n".join(script)
         config = folder / f"{module}.eqy"
-        config.write_text(EQY_CONFIG.format(depth=EQY_DEPTH, **scripts))
+        config.write_text(EQY_CONFIG.format(depth=EQY_DEPTH, sections=eqy_sections(settings),
+                                            engine=settings.engine, **scripts))
         code, output, elapsed = run_command(f"eqy -k -j {EQY_JOBS} -f -d {folder / 'eqy'} {config}", folder, timeout)
         (folder / "eqy.log").write_text(output)
         reason = eqy_verdict(code, output, elapsed, folder / "eqy")
