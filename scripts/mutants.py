@@ -30,7 +30,7 @@ HEADER = """# Deliberate test bugs. Every row is a one-line fault that is applie
 # or its line is gone. Columns are tab separated. Every row runs in CI and says ci=yes.
 # Draws skip reset branches, whose faults only change reset values.
 # A waiver gives its reason; at most two rows are waived.
-# An equiv: row is proved equivalent by eqy, and a miter: row by Yosys and a SymbiYosys miter.
+# An equiv: row is proved equivalent by eqy.
 """
 
 # Fixed operator list: name, pattern, replacement
@@ -63,24 +63,6 @@ SKIP_LINE = re.compile(
     r"else\s*begin\s*$|default:\s*;)"
 )
 
-EQUIV_SBY = """[options]
-mode prove
-depth {depth}
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -DSYNTHESIS {params} --top nvr_mutant_equiv {files}
-prep -top nvr_mutant_equiv
-setundef -zero
-
-[files]
-{paths}
-"""
-
-PORT = re.compile(r"^\s*(input|output)\s+(.*?)\b(\w+)\s*,?\s*$")
-REGISTER = re.compile(r"^  logic\b[^;=(]*?\b(\w+_r)\s*;")
 
 # Regulator proofs run at the rail count of each build and four phases
 BUILD_PARAMS = {
@@ -119,12 +101,15 @@ class EqySettings:
 # An out-of-range generate index is an error in slang, so the gate of DPC M10 and M13 is read with
 # that error as a warning, and eqy then shows that the extra driver is dropped. A cut at a matched
 # register loses an invariant that the proof needs, so those names stay inside one partition: the
-# clamp of floor_r to 1024..65536 for DPC M24, and for regulator M10 that base_period_r is read
-# only while running_r, which the start that sets running_r also loads.
+# clamp of floor_r to 1024..65536 for DPC M24, and for regulator M06 and M10 that pulsed_r and
+# base_period_r are read only while running_r, which is low after reset. abc pdr finds those
+# invariants where smtbmc's induction does not.
 EQY_ROWS = {
     ("rtl/nvr_dpc_clock_domain.sv", "M10"): EqySettings(gate_read="-Wno-error=index-oob"),
     ("rtl/nvr_dpc_clock_domain.sv", "M13"): EqySettings(gate_read="-Wno-error=index-oob"),
     ("rtl/nvr_dpc_cap.sv", "M24"): EqySettings(unmatched=("floor_r", "whole_floor", "integrator_low")),
+    ("rtl/nvr_dpwm_phase.sv", "M06"): EqySettings(
+        unmatched=("pulsed_r", "pulsed_nxt", "drive", "running_r"), group="low_nxt|o_running", engine="abc pdr"),
     ("rtl/nvr_dpwm_phase.sv", "M10"): EqySettings(
         unmatched=("base_period_r", "base_period_nxt", "running_r", "running_nxt", "start_first", "start_now"),
         group="frozen|o_settled|o_running", engine="abc pdr"),
@@ -362,154 +347,6 @@ def top_size(source, kind, name):
 def module_parameters(source_text, module):
     header = source_text.split(f"module {module}", 1)[1].split(")", 1)[0]
     return re.findall(r"parameter\s+int\s+(\w+)", header)
-
-
-def module_registers(rtl, module, sizes, prefix=""):
-    """Register paths of a module and of its nvr_ submodules, outside the simulation checks.
-    Generate loops of the form for (genvar g = 0; g < PARAMETER; ...) are unrolled."""
-    registers = []
-    scope = []
-    in_checks = False
-    for text in (rtl / f"{module}.sv").read_text().splitlines():
-        in_checks = (in_checks or text.startswith("`ifndef SYNTHESIS")) and not text.startswith("`endif")
-        if in_checks:
-            continue
-        loop = re.match(r"^\s*for \(genvar (\w+) = 0; \1 < (\w+);.*begin : (\w+)", text)
-        if loop:
-            scope.append((len(text) - len(text.lstrip()), loop.group(3), sizes.get(loop.group(2), 1)))
-            continue
-        if scope and text.strip() == "end" and len(text) - len(text.lstrip()) == scope[-1][0]:
-            scope.pop()
-            continue
-        paths = [prefix]
-        for _, name, count in scope:
-            paths = [f"{path}{name}[{index}]." for path in paths for index in range(count)]
-        match = REGISTER.match(text)
-        if match and not scope:
-            registers.append(prefix + match.group(1))
-        instance = re.match(r"^\s*(nvr_\w+)\s+(?:#\(.*)?(u_\w+)\s*\(", text)
-        if instance and (rtl / f"{instance.group(1)}.sv").exists():
-            for path in paths:
-                registers += module_registers(rtl, instance.group(1), sizes, f"{path}{instance.group(2)}.")
-    return registers
-
-
-def structural_equiv(tree, source, module, build, work, timeout):
-    """Yosys equivalence of the product module and its mutated copy, matched by names, for faults
-    that keep reset values. Both start from the same state, so this covers every state reached from
-    reset. A one-rail build ties the phase-to-rail map to zero as in equiv_harness."""
-    product = (source / "rtl" / f"{module}.sv").read_text()
-    header = product.split(f"module {module}", 1)[1].split(");", 1)[0]
-    ports = [match.group(3) for match in (PORT.match(text.split("//", 1)[0]) for text in header.splitlines()) if match]
-    parameters = module_parameters(product, module)
-    sizes = dict(re.findall(r"-G(\w+)=(\d+)", BUILD_PARAMS[build]))
-    overrides = ""
-    if parameters:
-        overrides = " #(" + ", ".join(f".{name}({sizes.get(name, 1)})" for name in parameters) + ")"
-
-    def fixed(kind):
-        for name in parameters:
-            kind = re.sub(rf"\b{name}\b", str(sizes.get(name, 1)), kind)
-        return kind
-
-    lines = []
-    for side, name in (("gold", module), ("gate", f"{module}_mutant")):
-        connections = []
-        for port in ports:
-            tied = build == "small" and port == "i_phase_rail"
-            connections.append(f".{port}({chr(39) + '0' if tied else port})")
-        lines += [f"module nvr_mutant_{side}", "  import nvr_pkg::*;", "(",
-                  ",\n".join(f"  {fixed(kind)} {name}" for kind, name in wrapper_ports(product, module)), ");",
-                  f"  {name}{overrides} u_dut (", "    " + ",\n    ".join(connections), "  );", "endmodule", ""]
-    (work / "nvr_mutant_wrap.sv").write_text("\n".join(lines))
-    rtl = source / "rtl"
-    files = [rtl / "nvr_pkg.sv"] + sorted(rtl.glob("nvr_*_pkg.sv"))
-    files += [path for path in sorted(rtl.glob("nvr_*.sv")) if path not in files and path.name != "nvr_top.sv"]
-    mutated = (tree / "rtl" / f"{module}.sv").read_text()
-    (work / "mutant.sv").write_text(mutated.replace(f"module {module}", f"module {module}_mutant", 1))
-    files += [work / "mutant.sv", work / "nvr_mutant_wrap.sv"]
-    script = (f"read_slang -DSYNTHESIS {' '.join(str(path) for path in files)} "
-              "--top nvr_mutant_gold --top nvr_mutant_gate; "
-              "proc; setattr -mod -unset top; flatten; memory; opt_clean; setundef -zero; "
-              "equiv_make nvr_mutant_gold nvr_mutant_gate equiv; hierarchy -top equiv; "
-              "equiv_struct; equiv_simple -seq 4; equiv_induct -seq 4; equiv_status -assert")
-    return run_command(f"yosys -q -l {work / 'structural.log'} -p '{script}'", work, timeout)
-
-
-def wrapper_ports(product, module):
-    header = product.split(f"module {module}", 1)[1].split(");", 1)[0]
-    result = []
-    for text in header.splitlines():
-        match = PORT.match(text.split("//", 1)[0])
-        if match:
-            result.append((f"{match.group(1)} {match.group(2).strip()}", match.group(3)))
-    return result
-
-
-def equiv_harness(tree, source, module, build, work):
-    """Miter of the product module against its mutated copy, from reset. Besides the outputs, every
-    register of the module scope must match except in the cycle after a reset, which makes the
-    miter provable by induction. In a one-rail build the phase-to-rail map is held at zero, which
-    the nvr_ctrl proof and its own assertion show, so the miter assumes it."""
-    product = (source / "rtl" / f"{module}.sv").read_text()
-    mutated = tree / "rtl" / f"{module}.sv"
-    mutated.write_text(mutated.read_text().replace(f"module {module}", f"module {module}_mutant", 1))
-    header = product.split(f"module {module}", 1)[1].split(");", 1)[0]
-    inputs, outputs = [], []
-    for text in header.splitlines():
-        match = PORT.match(text.split("//", 1)[0])
-        if match:
-            (inputs if match.group(1) == "input" else outputs).append((match.group(2).strip(), match.group(3)))
-    parameters = module_parameters(product, module)
-    sizes = dict(re.findall(r"-G(\w+)=(\d+)", BUILD_PARAMS[build]))
-    registers = module_registers(source / "rtl", module, {name: int(sizes.get(name, 1)) for name in parameters})
-    one_rail = build == "small"
-
-    lines = ["module nvr_mutant_equiv", "  import nvr_pkg::*;"]
-    if parameters:
-        lines += ["#(", ",\n".join(f"  parameter int {name} = 1" for name in parameters), ")"]
-    lines += ["("]
-    lines += [f"  input {kind} {name}," for kind, name in inputs]
-    lines[-1] = lines[-1].rstrip(",")
-    lines += [");"]
-    for side in ("gold", "gate"):
-        lines += [f"  {kind} {side}_{name};" for kind, name in outputs]
-    overrides = ""
-    if parameters:
-        overrides = " #(" + ", ".join(f".{name}({name})" for name in parameters) + ")"
-    for side, name in (("gold", module), ("gate", f"{module}_mutant")):
-        ports = [f".{port}({port})" for _, port in inputs] + [f".{port}({side}_{port})" for _, port in outputs]
-        lines += [f"  {name}{overrides} u_{side} (", "    " + ",\n    ".join(ports), "  );"]
-    lines += [
-        "  logic started_r = 1'b0;",
-        "  logic after_reset_r = 1'b0;",
-        "  always_ff @(posedge i_clk) begin",
-        "    started_r <= 1'b1;",
-        "    after_reset_r <= !i_rst_n;",
-        "  end",
-        "  always_comb begin",
-        "    if (!started_r) assume (!i_rst_n);",
-    ]
-    if one_rail and any(name == "i_phase_rail" for _, name in inputs):
-        lines += ["    assume (i_phase_rail == '0);"]
-    lines += ["    if (started_r) begin"]
-    lines += [f"      assert (gold_{name} == gate_{name});" for _, name in outputs]
-    lines += ["    end", "    if (started_r && !after_reset_r) begin"]
-    lines += [f"      assert (u_gold.{name} == u_gate.{name});" for name in registers]
-    lines += ["    end", "  end", "endmodule"]
-    (work / "nvr_mutant_equiv.sv").write_text("\n".join(lines) + "\n")
-
-    # Product sources by name, then the mutated copy
-    rtl = source / "rtl"
-    files = [rtl / "nvr_pkg.sv"] + sorted(rtl.glob("nvr_*_pkg.sv"))
-    files += [path for path in sorted(rtl.glob("nvr_*.sv")) if path not in files and path.name != "nvr_top.sv"]
-    sources = [(path.name, path) for path in files] + [("mutant.sv", mutated),
-                                                       ("nvr_mutant_equiv.sv", work / "nvr_mutant_equiv.sv")]
-    (work / "equiv.sby").write_text(
-        EQUIV_SBY.format(depth=4,
-                         params=BUILD_PARAMS[build] if parameters else "",
-                         files=" ".join(name for name, _ in sources),
-                         paths="\n".join(f"{name} {path}" for name, path in sources)))
 
 
 def design_of(source, file_name):
@@ -855,30 +692,6 @@ def run_one(row, out, timeout, cxx_opt):
             return "not-proved", line, sizes, time.monotonic() - start, reason
         return "equivalent", line, sizes, time.monotonic() - start, ""
 
-    # Yosys equivalence by names, then the SymbiYosys miter, for faults that eqy cannot prove
-    if kind == "miter":
-        product = (out / "source" / "rtl" / f"{name}.sv").read_text()
-        sizes = ["large", "small"] if "NUM_RAILS" in module_parameters(product, name) else ["any"]
-        total = 0.0
-        for size in sizes:
-            work = build / size
-            work.mkdir(parents=True, exist_ok=True)
-            copy_tree(out / row["id"] / "tree", work / "tree")
-            build_size = size if size != "any" else "large"
-            code, output, elapsed = structural_equiv(work / "tree", out / "source", name, build_size, work, timeout)
-            total += elapsed
-            if code == 0:
-                continue
-            equiv_harness(work / "tree", out / "source", name, build_size, work)
-            code, output, elapsed = run_command(f"sby -f -d {work / 'proof'} {work / 'equiv.sby'}", work, timeout)
-            total += elapsed
-            (work / "proof.log").write_text(output)
-            if code is None:
-                return "timeout", line, size, total, ""
-            if code != 0 or "DONE (PASS" not in output:
-                return "not-proved", line, size, total, output[-600:]
-        return "equivalent", line, "+".join(sizes), total, ""
-
     size = "unit" if kind == "unit" else top_size(out / "source", kind, name)
     if size is None:
         return "no-test", line, "", 0.0, f"no test {name}"
@@ -1103,7 +916,7 @@ def run(args):
         if row["id"] in gated:
             continue
         kind = row["test"].split(":", 1)[0]
-        cores = {"equiv": EQY_JOBS, "miter": 1}.get(kind, 2)
+        cores = EQY_JOBS if kind == "equiv" else 2
         tasks.append(Task(2 if kind not in BENCHES else 0, cores, run_one, (row, out, args.timeout, args.cxx_opt),
                           single_done(row)))
     workers = max(1, args.jobs)
