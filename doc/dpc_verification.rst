@@ -656,6 +656,52 @@ names the tests whose stimulus drives each case.
      - droop_response (a re-entry two cycles after a skip) and ringing_at_floor, but no check
        counts it
 
+Mutants
+-------
+
+``dv/dpc/mutants.tsv`` holds the DPC's 30 deliberate test bugs, one-line faults drawn once with
+``shuf`` across its units, fifteen in control logic. ``scripts/mutants.py`` applies each to a copy
+of the RTL, exactly as for the regulator's table (Neckar-VR verification, section Mutants), and
+every row runs in CI. Twenty rows are killed by the tests they were drawn with. The other ten
+survived those tests and stayed out of CI until each got a new test or an eqy proof:
+
+=============  ===============================================  =======================================
+Rows           Fault                                            Outcome
+=============  ===============================================  =======================================
+M03            a sensor's emergency state is dropped in a       killed by
+               cycle without a strobe                           ``emergency_held_without_strobe``
+M11            the test enable of the ASAP7 clock-gate cell is  killed by the ASAP7 configurations of
+               tied to 1                                        the clock unit testbench
+M25            the cap integrator's hold at the top clamp       killed by ``cap_hold_at_top``
+               tests ``u > 65536``
+M07, M21, M30  a loop runs one pass past the end of an array    equivalent by eqy
+M10, M13       a generate loop or condition reaches one index   equivalent by eqy, reading the copy
+               past the end of an array                         with slang's out-of-range error as a
+                                                                warning
+M14            the elaboration check of the estimate deadline   equivalent by eqy
+               compares with ``>=``
+M24            the cap's output clamp compares with ``<=``      equivalent by eqy, with ``floor_r``
+                                                                kept inside one partition
+=============  ===============================================  =======================================
+
+None of the seven proved rows can change a value at the shipped builds. A write past the end of
+an array does nothing and the extra pass of M07, M21 and M30 writes only there. The copies of M10
+and M13 do not elaborate as written, because slang rejects a constant index past the end, so their
+proofs demote that one error and eqy shows that the extra driver is dropped. M14 would differ only
+where ``NUM_DOMAINS * (NUM_EVENTS + 1)`` is 58, which the package limits rule out. M24 differs only
+when the output equals a floor above 65536, and ``floor_r`` is clamped to 1024 to 65536 in every
+cycle. eqy loses that clamp when it cuts the design at ``floor_r``, so the row keeps ``floor_r``,
+``whole_floor`` and ``integrator_low`` inside the partition of ``ratio_next_r``.
+
+Note that Verilator does not follow the language rule here. It folds a constant index past the end
+onto element 0, so at the small build the M07 copy simulates differently from the product although
+synthesis and eqy see the same logic. We therefore prove these rows instead of running them.
+
+No row has been redrawn, rewritten or removed since the draw, and none had left the table, so none
+came back. Only the ``test`` and ``ci`` columns of the ten rows changed. M07, M21 and M23 now give
+the lines where their drawn statements sit after later edits. M21's text also matches an earlier
+loop of ``nvr_dpc_limit``, and the runner had been applying it there.
+
 Not yet covered
 ---------------
 
@@ -663,11 +709,8 @@ Not yet covered
   ``make formal`` or CI yet.
 * The DPC has no cover points. ``make test-dpc-units`` and ``make test-dpc-top`` take no coverage
   flag, and ``make coverage`` measures no DPC lines or branches.
-* Twenty rows of ``dv/dpc/mutants.tsv`` are killed by their tests, and eqy proves M07, M14, M21
-  and M30 equivalent. M03, M11, M24 and M25 survive their tests. M10 and M13 survive the clock
-  unit testbench, and eqy cannot take them because ``read_slang`` refuses their copies (an index
-  past the end of an array in a generate loop). Every row runs in CI, so ``make mutants-dpc``
-  fails until each of these six has a test, a proof or a waiver.
+* No test declares a sensor lost while its emergency state is held. The specification does not
+  say whether the loss clears that state, and the model keeps it.
 * The trace has no record for the averages and margins. The model checks them only where a test
   reads ``AVG1``, ``AVG2``, ``MARGIN1`` or ``MARGIN2``, not in every window.
 * No top-level test writes a second ``COMMIT`` in the last cycle of a window while one is

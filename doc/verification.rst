@@ -974,10 +974,13 @@ fault and runs the named check:
   is used, because its ``sat`` strategy passed a register whose reset value had been changed.
   Names of nets that only alias others are purged before eqy matches the two sides, because such
   a match point hides from a partition how the nets it reads relate.
-* ``miter:<module>`` is the older method, kept for the one fault that eqy cannot prove. Yosys
-  first matches the two modules by names (``equiv_struct``, ``equiv_simple``, ``equiv_induct``).
-  If that fails, a SymbiYosys miter checks the outputs and every register from reset by
-  k-induction of depth 4 and lets registers differ only in the cycle after a reset.
+
+A few rows need more than the plain partitions, and the script keeps their settings by file and
+row (``EQY_ROWS``). When eqy cuts the design at a matched register it loses any invariant that
+holds across that register. For M06 and M10 of this table, the reset values of ``pulsed_r`` and
+``base_period_r`` are read only while ``running_r`` is high, and ``running_r`` is low after reset.
+Their rows therefore leave those registers and the nets around them unmatched, group the outputs
+that read them into one partition, and use ``abc pdr``, which finds the invariant.
 
 An eqy proof counts only when the mutated file differs from the original, eqy matched at least one
 partition and it proved every one. An unproved partition, a read error or a time-out reports
@@ -1009,15 +1012,21 @@ memory, and the test runs and unit and equivalence rows take the free cores. Bef
 built, every test program that none of its rows runs is removed from it, because the test programs
 are nearly all of the testbench C++.
 
-Two rows are waived, M09 and M10, with their reasons in the table. M06 (reset value of
-``pulsed_r``) and M25 (``NUM_RAILS > 1`` to ``>= 1``) are proved equivalent instead. M25 elaborates
-to the same logic in the large build and differs only in a map that the small build holds at zero,
-and eqy proves it at both builds. M06 cannot be seen because the phase is not running in the first
-cycle after reset. eqy matches ``pulsed_r`` by name and finds that register itself different, so it
-proves 123 of 124 partitions, and M06 keeps the miter. M19 (clipped averages), M27 (UV sample run
-with ``UV_COUNT`` above 1) and M30 (protection commit delay) survived their first tests. M19 now
-runs against ``sharing_1m``, whose balance fails with the share integrators never updating. M27 and
-M30 got directed tests of their own, ``uv_count_consecutive`` and ``window_narrow_after_commit``.
+One row is waived, M09, with its reason in the table. Its fault is a reset value that lasts five
+cycles. A miter of ``nvr_dpwm`` found the outputs equal when, in the first four cycles after reset,
+the period input holds its reset value and every phase offset is 0, which ``nvr_ctrl`` and
+``nvr_phase`` give. eqy cannot state such input conditions, and that miter is not in the
+repository. M06 (reset value of ``pulsed_r``), M10 (reset value of ``base_period_r``) and M25
+(``NUM_RAILS > 1`` to ``>= 1``) are proved equivalent by eqy. M25 elaborates to the same logic in
+the large build and differs only in a map that the small build holds at zero. M06 was proved by a
+SymbiYosys miter and M10 was waived until both moved to eqy with the settings above. No row has
+been redrawn, rewritten or removed since the draw. Rows have only moved to the lines where their
+statements now sit, and their tests changed as described here.
+
+M19 (clipped averages), M27 (UV sample run with ``UV_COUNT`` above 1) and M30 (protection commit
+delay) survived their first tests. M19 now runs against ``sharing_1m``, whose balance fails with
+the share integrators never updating. M27 and M30 got directed tests of their own,
+``uv_count_consecutive`` and ``window_narrow_after_commit``.
 
 Coverage
 --------

@@ -100,14 +100,14 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 | `make test-header`, `test-model`, `test-units`, `test-top` | the four parts of `make test` one at a time |
 | `make coverage` | `make test` built with coverage into its own folder, then the merged figures against their targets |
 | `make formal` | every proof in `dv/formal/`, one task per job |
-| `make mutants` | all 30 mutant rows; unit and equivalence rows on their own copies, the top-level rows from one gated mutant copy per build, selected at run time |
+| `make mutants` | all 30 mutant rows; unit rows and eqy equivalence rows on their own copies, the top-level rows from one gated mutant copy per build, selected at run time |
 | `make ci` | lint and elab, then coverage (which holds the test run) and formal side by side, then mutants |
 | `make synth` | synthesis of the large build and timing at the slow and fast corners |
 | `make area` | cells and flops per unit of the large build, from a synthesis that keeps every module |
 | `make pnr` | layout of the small build unit by unit, then cells, area, slack per corner, DRC and unrouted nets of each unit |
 | `make gls` | synthesis of the small build, its reset from X in Icarus, and `soft_start_regulates` on the netlist in Verilator |
 | `make test-dpc`, `test-dpc-model`, `test-dpc-units`, `test-dpc-top` | the DPC's model self-checks, clock unit testbench and top-level tests on both builds |
-| `make formal-dpc`, `mutants-dpc`, `synth-dpc`, `pnr-dpc` | the DPC's proofs, its mutant table (`ci=yes` rows unless `MUTANT_ROWS=--all`), synthesis of its large build, layout of its small build |
+| `make formal-dpc`, `mutants-dpc`, `synth-dpc`, `pnr-dpc` | the DPC's proofs, its whole mutant table (`MUTANT_ROWS=--only M03,M11` for some rows), synthesis of its large build, layout of its small build |
 | `bash .ci/run` | what CI runs: checks the tools, installs NumPy and SciPy, runs `make ci` and prints the total count |
 
 `JOBS` sets the number of cores (`make ci JOBS=2`).
@@ -137,7 +137,7 @@ Targets are those of the requirements.
 | Top-level tests, both builds | all pass | 180 passed and 2 known failures (below) | `make coverage` (its test run) |
 | Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.9% of lines (2616 of 2645), 97.2% of branches (693 of 713), every cover point hit | `make coverage` (`scripts/coverage.py`) |
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
-| Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06 and M25 proved equivalent, M09 and M10 waived | `make mutants` |
+| Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06, M10 and M25 proved equivalent by eqy, M09 waived | `make mutants` |
 | `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 18 minutes on 8 cores with nothing else running, the DPC's tests and mutants included. CPU time was not recorded and the run was not measured on 2 cores. At most 71 minutes on 2 cores by estimate, if all eight cores were busy for the whole run | `bash .ci/run` |
 | Large build, cells and flops per unit | none set | see the table below, 188,801 cells and 17,814 flops with every module kept | `make area` |
 | Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 161,608 cells; setup before placement -2.8 ps at the slow corner (the ratio register through the high byte product of the history rescale in nvr_comp, so `make synth` ends with setup not met) and +383.8 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
@@ -304,22 +304,19 @@ Measured results of the DPC. Targets are those of the plan.
 | Power cap, step to 150% of PL1 at full ratio | A1 within 2% of PL1 from ten time constants, overshoot at most 5% | within 0.00% from 160 windows, overshoot 4.40% | `make test-dpc-top` (`cap_settle_release`) |
 | Power cap, release at 50% | back at the software ratio within ten time constants | back at 65,536 after 1 window | `make test-dpc-top` (`cap_settle_release`) |
 | Accuracy | every window energy, average, margin and cap ratio bit-identical to the model | identical in every model-checked run | `make test-dpc-top` |
-| Model self-checks and clock unit testbench | all pass | 167 model checks; 6,703,594 clock unit checks | `make test-dpc-model`, `make test-dpc-units` |
+| Model self-checks and clock unit testbench | all pass | 172 model checks; 13,407,188 clock unit checks, half of them on a model of the ASAP7 clock-gate cell | `make test-dpc-model`, `make test-dpc-units` |
 | Default PI gains, both loops | 45 degrees, 6 dB | PL1 (K1 4) 67.8 degrees and 13.0 dB, PL2 (K2 3) 50.3 degrees and 6.7 dB | `dv/dpc/model/design_gains.py` |
 | Proofs at small sizes | all pass, each bounded proof with its depth | 17 of 17, all unbounded (k-induction of depth 3 or 4, or PDR) | `make formal-dpc` (outside CI) |
-| Mutants | every row killed or proved equivalent, at most two waived | 20 of 30 killed and run in CI, 10 survive (below) | `make mutants-dpc` |
+| Mutants | every row killed or proved equivalent, at most two waived | all 30 run in CI: 23 killed, M07, M10, M13, M14, M21, M24 and M30 proved equivalent by eqy, none waived | `make mutants-dpc` |
 | Large build, synthesis before placement | 600 MHz at both corners | 64,701 cells (estimate 15,000 to 30,000); setup +226.8 ps slow and +841.4 ps fast; hold +19.3 ps slow and -13.3 ps fast with no clock tree yet | `make synth-dpc` |
 | C header against the package | all defines match | 362 checks | `make test-header` |
 
 Known issues of the DPC:
 
-- Ten of the thirty mutant rows survive their tests and stay out of CI: M03 (a sensor's
-  emergency state not held across a missing strobe), M24 and M25 (the cap's clamp compares at
-  equality, where M24 by reasoning gives the same value), M11 (the clock gate's test enable,
-  which exists only in the synthesized cell, so no simulation reaches it), and M07, M10, M13,
-  M14, M21 and M30, which move a
-  loop or generate bound one past an array or change an elaboration-time check. None has been
-  proved equivalent yet, and no new test was written for them.
+- The copies of mutants M10 and M13 do not elaborate as written (slang rejects a constant index
+  past the end of an array), so their eqy proofs read them with that error as a warning.
+- No test declares a sensor lost while its emergency state is held. The specification does not
+  say whether the loss clears that state.
 - No line, branch or cover-point coverage is measured for the DPC, and its proofs are not in CI.
 - No layout of the DPC has completed yet (`make pnr-dpc` on the small build), and no gate-level
   simulation of its netlist has been run.
