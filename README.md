@@ -115,10 +115,10 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 ## Measured results
 
 Each figure names the make target that measured it. The test, coverage, proof and mutant figures
-come from one run of `bash .ci/run` on a clean clone of commit 9510e3b. The synthesis, area,
+come from one run of `bash .ci/run` on a clean clone of commit 2ccd03d. The synthesis, area,
 layout and gate-level figures come from the RTL, constraints and flow configuration of commit
-cd19986, which the commits after it up to 9510e3b leave unchanged (they change documents, test
-comments and this README). The commit after 9510e3b changes this README only.
+cd19986, which the commits after it up to 2ccd03d leave unchanged (they change documents, tests,
+the mutant runner and tables, and this README). The commit after 2ccd03d changes this README only.
 Targets are those of the requirements.
 
 | Quantity | Target | Measured | Target that measured it |
@@ -138,7 +138,7 @@ Targets are those of the requirements.
 | Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.9% of lines (2616 of 2645), 97.2% of branches (693 of 713), every cover point hit | `make coverage` (`scripts/coverage.py`) |
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
 | Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06, M10 and M25 proved equivalent by eqy, M09 waived | `make mutants` |
-| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 18 minutes on 8 cores with nothing else running, the DPC's tests and mutants included. CPU time was not recorded and the run was not measured on 2 cores. At most 71 minutes on 2 cores by estimate, if all eight cores were busy for the whole run | `bash .ci/run` |
+| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 37 minutes on 8 cores with nothing else running, the DPC's tests and all 60 mutant rows included (the mutants 10 of them), against 18 minutes for the run of the previous revision. CPU time was not recorded and the run was not measured on 2 cores, so the 2-core figure is unknown. Four times the 8-core time would be 146 minutes | `bash .ci/run` |
 | Large build, cells and flops per unit | none set | see the table below, 188,801 cells and 17,814 flops with every module kept | `make area` |
 | Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 161,608 cells; setup before placement -2.8 ps at the slow corner (the ratio register through the high byte product of the history rescale in nvr_comp, so `make synth` ends with setup not met) and +383.8 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 71,313 cells and 7,472 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
@@ -238,6 +238,10 @@ failing tests stay in the suite as known failures, so they do not fail `make ci`
 - The add and shed monitor exempts a skipped period on the lowest duty seen since the phase's
   last rise, so a pulse dropped in a period whose duty falls to 0 later is not reported. The
   model does not check pulse placement either.
+- `bash .ci/run` took 37 minutes on 8 cores against the aim of 30. The run of the previous
+  revision took 18 minutes. This revision adds the eqy rows and the ten DPC rows that used to
+  stay out of CI (the whole mutant step took 10 minutes of this run), and where the rest of the
+  difference comes from was not traced. No run on 2 cores has been measured, so it is not shown that CI fits 120 minutes there.
 
 ## Droop-response and power-capping controller
 
@@ -296,7 +300,7 @@ Measured results of the DPC. Targets are those of the plan.
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint and elaboration, both builds | no warning, no latch but the clock gates, no loop, undriven or multiply driven net | none | `make lint`, `make elab` |
-| Top-level tests, both builds, every model-checked run against the model | all pass | 89 of 89 runs pass (47 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of 9510e3b) |
+| Top-level tests, both builds, every model-checked run against the model | all pass | 93 of 93 runs pass (49 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of 2ccd03d) |
 | Droop response | first forced-withheld edge exactly 3 cycles after the emergency code | exactly 3 cycles in every entry of every test, every domain | `make test-dpc-top` (`droop_response`, `emergency_full_ratio`, monitor) |
 | Edge spacing and floor | fewer than 1 edge of error at a constant ratio (2 more per forced skip), at most 64 cycles between enabled edges, 128 across a forced skip | worst spread 0.99998 edges, longest gaps 64 and 128 cycles | `make test-dpc-top` (`edge_spacing`, `ringing_at_floor`, monitor) |
 | Recovery | never faster than `RAMP_STEP` per `RAMP_INTERVAL` | every rise at most one step and at least one interval after the last, with settings of 0 and 1 included (for example 20 rises of at most 3,000 at least 10 cycles apart) | `make test-dpc-top` (`recovery_rate`, monitor) |
