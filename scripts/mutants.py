@@ -296,7 +296,7 @@ def draw(args):
                     "old": old.strip(),
                     "new": new.strip(),
                     "test": args.test,
-                    "ci": "no",
+                    "ci": "yes",
                     "waiver": "",
                 }
             )
