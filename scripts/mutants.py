@@ -385,11 +385,11 @@ def eqy_equiv(row, tree, source, module, work, timeout):
         ties = tuple(port for tied, port in design.ties if tied == size and re.search(rf"\b{port}\b", header))
         runs.setdefault((chosen, ties), []).append(size)
 
+    settings = EQY_ROWS.get((row["file"], row["id"]), EqySettings())
     for (chosen, ties), sizes in runs.items():
         label = "+".join(sizes)
         folder = work / label
         folder.mkdir(parents=True, exist_ok=True)
-        settings = EQY_ROWS.get((row["file"], row["id"]), EqySettings())
         scripts = {}
         for side, root in (("gold", source), ("gate", tree)):
             relaxed = f" {settings.gate_read}" if side == "gate" and settings.gate_read else ""

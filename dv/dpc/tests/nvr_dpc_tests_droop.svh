@@ -77,6 +77,12 @@ function automatic int withheld_latency(input int domain, input longint code_cyc
   return -1;
 endfunction
 
+// E(t + j) after an emergency code in cycle t takes the domain from 65536 to 16384: enabled up to
+// t + 1, withheld t + 2 to t + 5, then every fourth cycle
+function automatic logic quarter_ratio_enable(input int j);
+  return j <= 1 || (j >= 6 && (j - 6) % 4 == 0);
+endfunction
+
 function automatic void report_latency(input int domain, input longint code_cycle, input string what);
   int latency;
   latency = withheld_latency(domain, code_cycle);
@@ -194,10 +200,10 @@ task automatic test_emergency_full_ratio();
     cycles(40);
     report_latency(d, code_cycle, "at 65536");
 
-    // E(t) to E(t + 31): enabled up to t + 1, withheld t + 2 to t + 5, then every fourth cycle
+    // E(t) to E(t + 31)
     for (int j = 0; j < 32; j++) begin
       logic expected;
-      expected = j <= 1 || (j >= 6 && (j - 6) % 4 == 0);
+      expected = quarter_ratio_enable(j);
       check(enable_at(d, code_cycle + j) == expected,
             $sformatf("domain %0d: E(t + %0d) is %0d, expected %0d", d, j, enable_at(d, code_cycle + j), expected));
     end
@@ -763,7 +769,7 @@ task automatic held_emergency(input int domain, input int sensor, input int gap,
   // One forced skip, then every fourth edge at the emergency ratio until the hold ends
   wrong_enable = -1;
   for (int j = last; j >= 0; j--)
-    if (enable_at(domain, t + j) != (j <= 1 || (j >= 6 && (j - 6) % 4 == 0))) wrong_enable = j;
+    if (enable_at(domain, t + j) != quarter_ratio_enable(j)) wrong_enable = j;
   check(wrong_enable < 0, $sformatf("domain %0d, gap %0d: E(t + %0d) is %0d", domain, gap, wrong_enable,
                                     wrong_enable < 0 ? 0 : enable_at(domain, t + wrong_enable)));
   what = $sformatf("domain %0d sensor %0d, gap %0d", domain, sensor, gap);
