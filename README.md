@@ -118,7 +118,7 @@ Each figure names the make target that measured it. The test, coverage, proof an
 come from one run of `bash .ci/run` on a clean clone of commit 2ccd03d. The synthesis, area,
 layout and gate-level figures come from the RTL, constraints and flow configuration of commit
 cd19986, which the commits after it up to 2ccd03d leave unchanged (they change documents, tests,
-the mutant runner and tables, and this README). The commits after 2ccd03d change only this README and the `ci` value that `scripts/mutants.py draw` writes into new rows, which CI does not run.
+the mutant runner and tables, and this README). The commits after 2ccd03d change this README, the `ci` value that `scripts/mutants.py draw` writes into new rows, and, with the same behaviour, where the mutant runner looks up a row's eqy settings and how two droop tests write one enable pattern. The tests and rows they touch were run again, but `bash .ci/run` was not.
 Targets are those of the requirements.
 
 | Quantity | Target | Measured | Target that measured it |
