@@ -240,12 +240,17 @@ module nvr_phase_rail
   logic [DEBOUNCE_W-1:0] shed_hits_nxt;
   logic [DEBOUNCE_W-1:0] add_hits_step;
   logic [DEBOUNCE_W-1:0] shed_hits_step;
+  logic                  below_only;
   logic                  add_want;
   logic                  shed_want;
   logic                  limit_shed;
 
-  assign add_hits_step  = !above_r ? '0 : (&add_hits_r) ? add_hits_r : add_hits_r + 1'b1;
-  assign shed_hits_step = !below_r ? '0 : (&shed_hits_r) ? shed_hits_r : shed_hits_r + 1'b1;
+  // A current past both levels counts as above, also at the maximum where no add can follow and
+  // a shed would only be undone by the sized add at the lower count.
+  assign below_only = below_r && !above_r;
+
+  assign add_hits_step = !above_r ? '0 : (&add_hits_r) ? add_hits_r : add_hits_r + 1'b1;
+  assign shed_hits_step = !below_only ? '0 : (&shed_hits_r) ? shed_hits_r : shed_hits_r + 1'b1;
 
   // Shed hold-off, in boundaries still to pass
   logic [FAST_HOLD_W-1:0] holdoff_r;
@@ -275,8 +280,8 @@ module nvr_phase_rail
 
   assign add_want = auto_run && verdict_r && above_r && (add_hits_step >= debounce_count) &&
                     (keep_count < RANK_W'(max_count));
-  assign shed_want = auto_run && verdict_r && below_r && (shed_hits_step >= debounce_count) &&
-                     (keep_count > RANK_W'(min_count)) && !add_want && !holding && !fast_go;
+  assign shed_want = auto_run && verdict_r && below_only && (shed_hits_step >= debounce_count) &&
+                     (keep_count > RANK_W'(min_count)) && !holding && !fast_go;
   assign limit_shed = run_normal && verdict_r && (keep_count > RANK_W'(max_count));
 
   // Merge, every add fills up to one goal
@@ -401,6 +406,11 @@ module nvr_phase_rail
     ((o_shed & i_active) != '0) |-> (count_ones(
       healthy_active
   ) > RANK_W'(1)));
+
+  // A boundary above the add level neither sheds for load nor counts toward a shed
+  above_blocks_shed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (verdict_r && above_r) |-> !shed_want && (shed_hits_nxt == '0));
 
   // The hold-off blocks load sheds
   holdoff_blocks_shed :
