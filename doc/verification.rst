@@ -21,8 +21,9 @@ Plant and models
 The plant is ``real`` arithmetic stepped once per clock on the falling edge, so the ADC models
 always sample a settled value. Each phase is an inductor with its DCR and the on-resistance of its
 stage, and when the stage is off, or its enable is low, current flows through the body diode until
-it reaches zero. Each rail is one output capacitor with its ESR and an electronic load that can
-step, ramp and release. The values are in ``dv/tb/nvr_tb_pkg.sv``:
+it reaches zero. Each rail is one output capacitor with its ESR, an electronic load that can
+step, ramp and release, and an optional resistor across the output. The values are in
+``dv/tb/nvr_tb_pkg.sv``:
 
 ==========================  ==================  ============================================
 Quantity                    Value               Note
@@ -396,6 +397,15 @@ preset_commit_at_first_sample      large, small  A ``FEEDFORWARD`` commit at the
                                                  after the boundary. The first duty uses the new ``VIN_GAIN``
                                                  only when ``h`` is at least one cycle after the boundary, both
                                                  sides are seen, and the next soft start takes the new value.
+soft_start_into_load               large         Rail 0 as in ``load_release_two_phases`` (2 MHz, ``PHASE_MAX`` 2
+                                                 with ``AUTO`` clear, the jittered ADC timing) starts from 0 V
+                                                 into 40, 50 or 60 A of constant current, or a resistor that draws
+                                                 40 or 60 A at 0.8 V, each from reset. The testbench computes the
+                                                 slewed target from the first sample and ``SLEW`` and checks it
+                                                 once against ``SLEW_VALUE``. From the first hand-over to 20,000
+                                                 cycles into run the output must stay below that target plus 60
+                                                 codes (30 mV). The rail must enter run when the target reaches
+                                                 ``VTARGET``, with no fault record, and settle within 1%.
 =================================  ============  ================================================================
 
 Design-review tests

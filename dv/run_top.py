@@ -156,6 +156,7 @@ TESTS = [
     Test("preset_start_zero", ("large", "small"), model=True),
     Test("preset_gain_6v_ov", ("large", "small"), model=True),
     Test("preset_commit_at_first_sample", ("large", "small"), model=True),
+    Test("soft_start_into_load", model=True),
     Test("hiccup_restart_recovers_120a", ("large", "small"), model=True),
     Test("cover_skip_modes", model=True),
     Test("cover_commit_during_swap", model=True),

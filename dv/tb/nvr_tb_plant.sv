@@ -25,6 +25,7 @@ module nvr_tb_plant
   // Load programming
   real load_target[NUM_RAILS];
   real load_slope[NUM_RAILS];
+  real load_ohms[NUM_RAILS];
 
   // Stage faults and failures set by the tests
   logic [NUM_PHASES-1:0] fault_flag;
@@ -47,6 +48,7 @@ module nvr_tb_plant
       load[r] = 0.0;
       load_target[r] = 0.0;
       load_slope[r] = 0.0;
+      load_ohms[r] = 0.0;
     end
     fault_flag = '0;
     dead = '0;
@@ -59,6 +61,11 @@ module nvr_tb_plant
     load_target[rail] = amps;
     load_slope[rail] = slope;
     if (slope == 0.0) load[rail] = amps;
+  endtask
+
+  // Resistor across the output beside the electronic load, 0 for none
+  task automatic set_resistor(input int rail, input real ohms);
+    load_ohms[rail] = ohms;
   endtask
 
   // Output capacitor charged to a voltage, inductors idle
@@ -123,6 +130,7 @@ module nvr_tb_plant
 
       // The electronic load stops drawing below 50 mV
       drawn = (vout[r] > 0.05) ? load[r] : load[r] * (vout[r] > 0.0 ? vout[r] / 0.05 : 0.0);
+      if (load_ohms[r] > 0.0) drawn += vout[r] / load_ohms[r];
       vcap[r] += (total[r] - drawn) / CAPACITANCE * TIME_STEP;
       vout[r] = vcap[r] + ESR * (total[r] - drawn);
     end

@@ -350,6 +350,128 @@ task automatic test_hiccup_restart_recovers_120a();
                                                                                records.size()));
 endtask
 
+// Soft start from 0 V into a load on two driving phases, with the rail and ADC timing of
+// load_release_two_phases. The output must not run ahead of the slewed target, and the rail must
+// enter run with no fault.
+
+// We allow the output 30 mV (60 codes) above the slewed target, the movement the preset tests
+// allow a pre-charged start. The ripple of two phases and the ADC step take under 2 mV of it, and
+// the rest covers the overshoot of the loop as it catches up with the ramp (1/32 code per cycle)
+// once the load draws. Below the target nothing is checked, because the inductor current has to
+// build past the load first and UV is masked in soft start.
+localparam int RAMP_BAND = 60;
+localparam int RAMP_RUN_CYCLES = 20000;
+
+// Output of rail 0 against the slewed target while watched. The watch ends at a rail fault,
+// where the target drops to 0.
+logic ramp_watch = 1'b0;
+int ramp_slew;
+int ramp_goal;
+real ramp_above;
+real ramp_below;
+longint ramp_above_cycle;
+longint ramp_below_cycle;
+longint ramp_first_miss;
+
+// T as 12.16 in a cycle of the ramp. It is the first sample's code in the hand-over cycle, 4 cycles
+// after the strobe, and moves SLEW per cycle from there until it equals VTARGET.
+function automatic longint ramp_target(input longint cycle);
+  longint start;
+  longint goal;
+  longint moved;
+  start = longint'(preset_code) << 16;
+  goal = longint'(ramp_goal) << 16;
+  moved = (cycle - (preset_strobe + 4)) * longint'(ramp_slew);
+  if (moved < 0) moved = 0;
+  if (start <= goal) return start + moved < goal ? start + moved : goal;
+  return start - moved > goal ? start - moved : goal;
+endfunction
+
+always @(posedge clk) begin
+  if (ramp_watch && irq) ramp_watch = 1'b0;
+  if (ramp_watch && preset_strobe >= 0 && u_trace.cycle >= preset_strobe + 4) begin
+    real difference;
+    difference = u_plant.vout[0] / VOLT_PER_CODE - real'(ramp_target(u_trace.cycle)) / 65536.0;
+    if (difference > ramp_above) begin
+      ramp_above = difference;
+      ramp_above_cycle = u_trace.cycle;
+    end
+    if (difference < ramp_below) begin
+      ramp_below = difference;
+      ramp_below_cycle = u_trace.cycle;
+    end
+    if (difference > RAMP_BAND && ramp_first_miss < 0) ramp_first_miss = u_trace.cycle;
+  end
+end
+
+task automatic soft_start_into_load(input real amps, input logic resistor);
+  string label;
+  logic [31:0] data;
+  int expected;
+  int taken;
+  longint asked;
+  longint handover;
+  if (resistor) label = $sformatf("%0.0f A resistor", amps);
+  else label = $sformatf("%0.0f A constant current", amps);
+  window_rail_setup();
+  wr(rail_reg(0, RREG_PHASE_CTRL), RELEASE_PHASE_CTRL);
+  commit(0);
+  u_plant.set_load(0, resistor ? 0.0 : amps, 0.0);
+  u_plant.set_resistor(0, resistor ? 0.8 / amps : 0.0);
+  ramp_slew = active[0][RREG_SLEW/4] & 32'hFFFF;
+  ramp_goal = active[0][RREG_VTARGET/4] & 32'hFFF;
+  ramp_above = -1.0e9;
+  ramp_below = 1.0e9;
+  ramp_first_miss = -1;
+  arm_irq(1 << IRQ_RAIL_FAULT_LSB);
+  arm_preset_watch();
+  ramp_watch = 1'b1;
+  enable_rail(0);
+
+  wait_first_sample(label);
+  expect_first_duty(label);
+  handover = preset_strobe + 4;
+  expected = expected_soft_start(preset_code, ramp_goal, ramp_slew);
+
+  // SLEW_VALUE halfway up, against the target of the cycles around the read
+  while (u_trace.cycle < handover + expected / 2) @(posedge clk);
+  asked = u_trace.cycle;
+  rd(rail_reg(0, RREG_SLEW_VALUE), data);
+  check(longint'(data) >= ramp_target(asked - 2) >>> 16 && longint'(data) <= ramp_target(u_trace.cycle + 2) >>> 16,
+        $sformatf("%s: SLEW_VALUE %0d, expected %0d to %0d", label, data, ramp_target(asked - 2) >>> 16,
+                  ramp_target(u_trace.cycle + 2) >>> 16));
+
+  // Run, entered in the cycle after T reaches VTARGET
+  wait_state(0, RAIL_RUN, expected + 20000);
+  check(!irq, $sformatf("%s: rail fault in the soft start, output %0.4f V", label, u_plant.vout[0]));
+  check(u_trace.cycle - handover > expected && u_trace.cycle - handover <= expected + 1000,
+        $sformatf("%s: run seen %0d cycles after the first hand-over, expected %0d", label, u_trace.cycle - handover,
+                  expected));
+  cycles(RAMP_RUN_CYCLES);
+  ramp_watch = 1'b0;
+  check(ramp_first_miss < 0,
+        $sformatf("%s: output more than %0d codes above the slewed target from cycle %0d, at most %0.1f in cycle %0d",
+                  label, RAMP_BAND, ramp_first_miss, ramp_above, ramp_above_cycle));
+  $display("%s: first sample %0d in cycle %0d, output up to %0.1f codes above the slewed target (cycle %0d)",
+           label, preset_code, preset_strobe, ramp_above, ramp_above_cycle);
+  $display("%s: output up to %0.1f codes below the slewed target (cycle %0d)", label, -ramp_below, ramp_below_cycle);
+
+  window(0, 1300, 1800);
+  settle_to_target(0, 60000, label, taken);
+  window_off(0);
+  expect_no_fault(label);
+  u_plant.set_resistor(0, 0.0);
+  preset_watch = 1'b0;
+endtask
+
+task automatic test_soft_start_into_load();
+  soft_start_into_load(40.0, 1'b0);
+  soft_start_into_load(50.0, 1'b0);
+  soft_start_into_load(60.0, 1'b0);
+  soft_start_into_load(40.0, 1'b1);
+  soft_start_into_load(60.0, 1'b1);
+endtask
+
 `NVR_TEST(preset_start_30_0a)
 `NVR_TEST(preset_start_30_20a)
 `NVR_TEST(preset_start_90_0a)
@@ -366,3 +488,4 @@ endtask
 `NVR_TEST(preset_gain_6v_ov)
 `NVR_TEST(preset_commit_at_first_sample)
 `NVR_TEST(hiccup_restart_recovers_120a)
+`NVR_TEST(soft_start_into_load)
