@@ -302,6 +302,15 @@ load_release_two_phases                large, small  The same rail and ADC timin
                                                      in one cycle to 0, 2 or 4 A, each from reset, and the output
                                                      must stay within 1300 to 1800 codes with no fault and settle
                                                      within 1%. The extremes after each release are printed.
+fast_add_after_light_load              large         The rail of ``load_step_as_shed_ends`` with ``FEEDFORWARD`` 0,
+                                                     so it has no legal ``VIN_GAIN``, and ``DIODE_EMU`` set. After
+                                                     shedding to one phase at 20 A it carries a light load of 0 to
+                                                     2 A for 100 us, and then the load steps to 240 A in one cycle.
+                                                     The fast add must fill the rail, no voltage sample may lie below
+                                                     the UV code of 1300, and the output must stay within 1300 to
+                                                     1800 codes with no fault and settle within 1%. Five runs, each
+                                                     from reset with its own light load and ADC timing seed, and the
+                                                     lowest sample and the extremes of each step are printed.
 phase_level_toggle                     large, small  Rail 0 at 2 MHz with every phase of the build, ``VIN_GAIN`` for
                                                      12 V, ``WAKE`` 0, ``DEBOUNCE`` 1 and the fast add off. The shed
                                                      level (400, 25 A) lies above the add level (334, 20.9 A), so a

@@ -135,6 +135,7 @@ TESTS = [
     Test("fast_add_dmin", ("large", "small"), model=True),
     Test("load_step_as_shed_ends", ("large", "small"), model=True),
     Test("load_release_two_phases", ("large", "small"), model=True),
+    Test("fast_add_after_light_load", model=True, max_cycles=2_500_000),
     Test("phase_level_toggle", ("large", "small"), model=True),
     Test("sized_add", ("large", "small"), model=True),
     Test("restart_droop_boundary", ("large", "small"), model=True),

@@ -90,6 +90,7 @@ logic test_started = 1'b0;
 `NVR_TEST(fast_add_dmin)
 `NVR_TEST(load_step_as_shed_ends)
 `NVR_TEST(load_release_two_phases)
+`NVR_TEST(fast_add_after_light_load)
 `NVR_TEST(phase_level_toggle)
 `NVR_TEST(sized_add)
 `NVR_TEST(restart_droop_boundary)

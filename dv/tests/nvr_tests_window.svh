@@ -1,4 +1,4 @@
-// OV and UV window of rail 0 through a step as the last shed ends and a release on two phases
+// OV and UV window of rail 0 through load steps and releases at the edges of phase management
 
 localparam int WINDOW_SLEW = 32'h0800;
 localparam int WINDOW_UV_COUNT = 2;
@@ -88,4 +88,67 @@ task automatic test_load_release_two_phases();
     $display("%s: load release in cycle %0d", where, u_trace.cycle);
     fast_step_end(where);
   end
+endtask
+
+// The UV code of the window tests, 0.65 V
+localparam int LIGHT_UV = 1300;
+localparam int LIGHT_CYCLES = 60000;
+
+// Voltage samples of rail 0 against the UV code while watched, stopped by the rail-fault interrupt
+logic light_sample_watch = 1'b0;
+int light_sample_lowest;
+int light_samples_low;
+
+always @(posedge clk) begin
+  if (light_sample_watch && irq) light_sample_watch = 1'b0;
+  if (light_sample_watch && vadc_valid[0]) begin
+    if (int'(vadc_data[0]) < light_sample_lowest) light_sample_lowest = int'(vadc_data[0]);
+    if (int'(vadc_data[0]) < LIGHT_UV) begin
+      light_samples_low++;
+      if (light_samples_low <= 4)
+        $display("ERROR sample %0d below the UV code %0d at cycle %0d", vadc_data[0], LIGHT_UV, u_trace.cycle);
+    end
+  end
+end
+
+// FEEDFORWARD at 0, so the rail has no legal VIN_GAIN, and diode emulation. The rail sheds to one
+// phase at 20 A, carries a light load on that phase for 100 us, and then takes 20 A per phase of
+// the build in one cycle, which must bring a fast add to PHASE_MAX.
+task automatic light_load_step(input real light, input int seed);
+  string where;
+  where = $sformatf("%0.1f A, seed %0d", light, seed);
+  window_watch_to_fault = 1'b1;
+  window_rail_setup();
+  fast_jitter_state = seed;
+  wr(rail_reg(0, RREG_FEEDFORWARD), 0);
+  wr(rail_reg(0, RREG_PWM_MODE), 1);
+  fast_step_enable();
+  wait_last_shed(where);
+  u_plant.set_load(0, light, 0.0);
+  $display("%s: light load from cycle %0d", where, u_trace.cycle);
+  cycles(LIGHT_CYCLES);
+
+  // Bound: the rail's own UV code. Two samples below it in a row trip UV, and the plant window of
+  // fast_step_end holds the output between the UV and OV codes as well.
+  fast_watch_start();
+  light_sample_lowest = 4095;
+  light_samples_low = 0;
+  light_sample_watch = 1'b1;
+  u_plant.set_load(0, fast_heavy(), 0.0);
+  $display("%s: load step to %0.0f A in cycle %0d", where, fast_heavy(), u_trace.cycle);
+  expect_filled(where);
+  fast_step_end(where);
+  light_sample_watch = 1'b0;
+  $display("%s: lowest sample %0d after the step", where, light_sample_lowest);
+  check(light_samples_low == 0, $sformatf("%s: %0d samples below the UV code %0d, lowest %0d", where,
+                                          light_samples_low, LIGHT_UV, light_sample_lowest));
+endtask
+
+// Light loads and ADC timing seeds, each from reset
+localparam int LIGHT_RUNS = 5;
+localparam real LIGHT_AMPS[LIGHT_RUNS] = '{1.0, 0.0, 0.5, 1.0, 2.0};
+localparam int LIGHT_SEEDS[LIGHT_RUNS] = '{5, 2, 1, 1, 4};
+
+task automatic test_fast_add_after_light_load();
+  for (int k = 0; k < LIGHT_RUNS; k++) light_load_step(LIGHT_AMPS[k], LIGHT_SEEDS[k]);
 endtask
