@@ -348,6 +348,16 @@ fast_add_dmin                          large, small  ``DMIN`` 0x0800 and the fas
 sized_add                              large, small  After shedding, a step to 200 A (100 A in the small build) adds
                                                      the phases the current calls for (5 of 12, 3 of 4) in one update
                                                      after the debounce, and the output settles within 1%.
+phase_max_between_levels               large, small  A rail at ``PHASE_MAX`` (4 in the small build, 6 on rail 1 of
+                                                     the large one) with ``AUTO`` and ``DEBOUNCE`` 2 carries a load
+                                                     from ``EN`` that lies above the add level and below the shed
+                                                     level at that count (135 A against 120 A and 150 A, 202 A
+                                                     against 180 A and 225 A). Such a current counts as above, so
+                                                     for 200 periods from run entry no enable may change and every
+                                                     ``STATUS`` read must show ``N`` and ``Nd`` at ``PHASE_MAX``.
+                                                     ``TELEM_I`` must stay above the add level, and below the shed
+                                                     level from 50 periods on, when the charge current of the soft
+                                                     start has left the average.
 uv_count_consecutive                   small         With ``UV_COUNT`` 4, three answered samples below UV are no
                                                      fault and four fault the rail into hiccup.
 window_narrow_after_commit             small         A narrower OV is committed with the target unchanged. A sample

@@ -138,6 +138,7 @@ TESTS = [
     Test("fast_add_after_light_load", model=True, max_cycles=2_500_000),
     Test("phase_level_toggle", ("large", "small"), model=True),
     Test("sized_add", ("large", "small"), model=True),
+    Test("phase_max_between_levels", ("large", "small"), model=True),
     Test("restart_droop_boundary", ("large", "small"), model=True),
     Test("reset_release_first_access", ("large", "small"), model=True),
     Test("slew_done_first_sample", ("large", "small"), model=True),

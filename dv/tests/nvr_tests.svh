@@ -93,6 +93,7 @@ logic test_started = 1'b0;
 `NVR_TEST(fast_add_after_light_load)
 `NVR_TEST(phase_level_toggle)
 `NVR_TEST(sized_add)
+`NVR_TEST(phase_max_between_levels)
 `NVR_TEST(restart_droop_boundary)
 `NVR_TEST(reset_release_first_access)
 `NVR_TEST(slew_done_first_sample)

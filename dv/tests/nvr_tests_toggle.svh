@@ -143,3 +143,129 @@ task automatic test_phase_level_toggle();
     toggle_case(3, 69.0);
   end
 endtask
+
+// A rail at PHASE_MAX whose current lies above the add level and below the shed level. By the
+// Load decisions such a current counts as above, and an add needs N below PHASE_MAX, so no enable
+// of the rail may change and STATUS must read N and Nd at PHASE_MAX throughout.
+localparam int HOLD_PERIOD = 600;
+localparam int HOLD_PERIODS = 200;
+localparam int HOLD_POLL_PERIODS = 10;
+
+// The soft start ramps 3 mF at 1/32 code per cycle, which takes about 28 A on top of the load. The
+// telemetry average (shift 4, once per boundary) keeps (15/16)^50 of that, about 1 A, after 50
+// periods of run.
+localparam int HOLD_SETTLE_PERIODS = 50;
+
+// Enables of the watched rail at the ports, and their changes while watched
+logic [NUM_PHASES-1:0] hold_mask = '0;
+logic [NUM_PHASES-1:0] hold_enabled = '0;
+logic hold_watch = 1'b0;
+int hold_falls = 0;
+int hold_rises = 0;
+longint hold_first = -1;
+
+always @(negedge clk) begin
+  logic [NUM_PHASES-1:0] enabled;
+  enabled = stage_en & hold_mask;
+  if (hold_watch && enabled != hold_enabled) begin
+    if ((hold_enabled & ~enabled) != '0) hold_falls++;
+    if ((enabled & ~hold_enabled) != '0) hold_rises++;
+    if (hold_first < 0) hold_first = u_trace.cycle;
+    if (hold_falls + hold_rises <= 6)
+      $display("enables of the watched rail 0x%03h at cycle %0d, were 0x%03h", enabled, u_trace.cycle, hold_enabled);
+  end
+  hold_enabled = enabled;
+end
+
+task automatic max_between_levels(input int rail, input int phase_max, input real add_amps, input real shed_amps,
+                                  input real amps);
+  string where;
+  int add_level;
+  int shed_level;
+  int lowest;
+  int highest;
+  longint start;
+  logic [31:0] status;
+  logic [31:0] telemetry;
+  logic [31:0] records[$];
+  int current;
+  int state;
+  where = $sformatf("rail %0d at PHASE_MAX %0d and %0.0f A", rail, phase_max, amps);
+
+  // Levels of the rail at N = PHASE_MAX, in current units
+  add_level = phase_max * int'(add_amps * 16.0);
+  shed_level = (phase_max - 1) * int'(shed_amps * 16.0);
+  check(amps / AMP_PER_UNIT > real'(add_level) && amps / AMP_PER_UNIT < real'(shed_level),
+        $sformatf("%s: the load does not lie between %0d and %0d current units", where, add_level, shed_level));
+
+  // AUTO, WAKE 1, DEBOUNCE 2, PHASE_MIN 1 and the fast add off, the load there from EN
+  apply_reset();
+  setup_phases();
+  setup_default_map();
+  setup_rail(rail, HOLD_PERIOD, 1600, 32'h0800, 2000, 1200);
+  wr(rail_reg(rail, RREG_PHASE_CTRL), (1 << 24) | (1 << 16) | (2 << 8) | (phase_max << 4) | 1);
+  wr(rail_reg(rail, RREG_PHASE_LEVEL), (int'(shed_amps * 16.0) << 16) | int'(add_amps * 16.0));
+  commit(rail);
+  check(assigned_count(rail) == phase_max, $sformatf("%s: %0d phases assigned", where, assigned_count(rail)));
+  u_plant.set_load(rail, amps, 0.0);
+  enable_rail(rail);
+  wait_state(rail, RAIL_RUN);
+
+  hold_mask = rail_phases(rail);
+  hold_enabled = stage_en & hold_mask;
+  hold_falls = 0;
+  hold_rises = 0;
+  hold_first = -1;
+  hold_watch = 1'b1;
+  start = u_trace.cycle;
+  check(hold_enabled == hold_mask, $sformatf("%s: enables 0x%03h at run entry, expected 0x%03h", where, hold_enabled,
+                                             hold_mask));
+
+  // Soft start activates every healthy phase up to PHASE_MAX. The premise comes from TELEM_I
+  // (20.4), above the add level at every read and below the shed level once the charge current
+  // of the soft start has left the average.
+  lowest = 32'h7FFF_FFFF;
+  highest = -lowest;
+  while (u_trace.cycle < start + HOLD_PERIODS * HOLD_PERIOD) begin
+    rd(rail_reg(rail, RREG_STATUS), status);
+    check(status[2:0] == RAIL_RUN && status[5:4] == PROT_NORMAL,
+          $sformatf("%s: state %0d prot %0d, expected run and normal", where, status[2:0], status[5:4]));
+    check(int'(status[19:16]) == phase_max && int'(status[31:28]) == phase_max,
+          $sformatf("%s: N %0d and Nd %0d, expected %0d", where, status[19:16], status[31:28], phase_max));
+    rd(rail_reg(rail, RREG_TELEM_I), telemetry);
+    current = int'(signed'(telemetry[23:0]));
+    check(current > (add_level << 4), $sformatf("%s: TELEM_I %0.2f A, not above the add level %0.2f A", where,
+                                                real'(current) * AMP_PER_UNIT / 16.0, real'(add_level) * AMP_PER_UNIT));
+    if (u_trace.cycle >= start + HOLD_SETTLE_PERIODS * HOLD_PERIOD) begin
+      check(current < (shed_level << 4), $sformatf("%s: TELEM_I %0.2f A, not below the shed level %0.2f A", where,
+                                                   real'(current) * AMP_PER_UNIT / 16.0,
+                                                   real'(shed_level) * AMP_PER_UNIT));
+      if (current < lowest) lowest = current;
+      if (current > highest) highest = current;
+    end
+    cycles(HOLD_POLL_PERIODS * HOLD_PERIOD);
+  end
+  hold_watch = 1'b0;
+
+  check(hold_falls == 0 && hold_rises == 0,
+        $sformatf("%s: %0d enable falls and %0d rises in %0d periods, the first at cycle %0d, expected none", where,
+                  hold_falls, hold_rises, HOLD_PERIODS, hold_first));
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    if (hold_mask[p]) begin
+      read_phase_state(p, state);
+      check(state == PHASE_ACTIVE, $sformatf("%s: phase %0d state %0d at the end, expected active", where, p, state));
+    end
+  end
+  read_log(records);
+  check(records.size() == 0, $sformatf("%s: %0d fault records", where, records.size()));
+  $display("%s: %0d enable falls and %0d rises over %0d cycles from run entry, TELEM_I %0.2f to %0.2f A after %0d periods",
+           where, hold_falls, hold_rises, u_trace.cycle - start, real'(lowest) * AMP_PER_UNIT / 16.0,
+           real'(highest) * AMP_PER_UNIT / 16.0, HOLD_SETTLE_PERIODS);
+endtask
+
+// Small build 30 A and 50 A per phase at 135 A, levels 120 A and 150 A. Large build rail 1,
+// 30 A and 45 A at 202 A, levels 180 A and 225 A.
+task automatic test_phase_max_between_levels();
+  if (NUM_RAILS > 1) max_between_levels(1, 6, 30.0, 45.0, 202.0);
+  else max_between_levels(0, 4, 30.0, 50.0, 135.0);
+endtask
