@@ -28,9 +28,15 @@ review asked for. An eighth round replaced that headroom after a fast add at a l
 went below UV and a load release on two phases went into OV. Two reviewers worked through the
 changed rule (a history that freezes while the output is beyond a limit in the direction of its
 error, and a rescale of the history at a change of gain) before its RTL and added cases F1 to
-F10. The N rows now say how the kept rule answers them. The closed-loop figures marked as a
-reviewer's come from that reviewer's own averaged plant and coefficient set, the others from the
-project's testbench.
+F10. The N rows now say how the kept rule answers them. A ninth round, of the change that ended
+the soft-start clamp and kept the duty average from falling at light load, added cases G1 to G14.
+Four reviewers worked through four versions in turn before the RTL: a freeze in every soft-start
+sample with an average gated by a valley flag, a clamp for a ramp down with an average gated by
+the pulse width, then by a valley flag with a ripple margin and a steady test, and the kept
+version, which adds the fixes of the last review (the clamp only with the preset off, and the
+record of a loaded rail taken in run only). Those last fixes were not reviewed again. The
+closed-loop figures marked as a reviewer's come from that reviewer's own plant and coefficient
+set, the others from the project's testbench.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
 fixes are part of the interface specification.
 
@@ -741,9 +747,11 @@ target, and medium where it corrupts a measurement or a record.
      - high
      - ``R`` is the duty that holds ``T - D`` with no load, ``(max(T - D, 0) * VIN_GAIN) >> 12``, when
        ``FEEDFORWARD.VIN_GAIN`` is legal. The average remains only as the level for a rail without
-       a legal ``VIN_GAIN``, which keeps this weakness and is listed as a known issue.
-     - ``fast_add_load_step``, ``shed_then_step_fast_add``, ``load_step_as_shed_ends``, model
-       self-checks
+       a legal ``VIN_GAIN``, and in run it learns only from steady samples whose phases all kept a
+       positive valley (G6 to G10), so it holds the level of the last load through a stretch at
+       light load. A rail that has not carried a load keeps the weakness (G11).
+     - ``fast_add_load_step``, ``shed_then_step_fast_add``, ``load_step_as_shed_ends``,
+       ``fast_add_after_light_load``, model self-checks
    * - F2
      - The first output after the rail begins to accept samples was excluded from a change, yet the
        plan rescaled a ``Y0`` standing for ``y[n-1]``, which only output 0 has.
@@ -812,6 +820,119 @@ target, and medium where it corrupts a measurement or a record.
      - Stated as a property of a coefficient set. A set without it gets a small step at each
        change of gain. Every set of the project has it.
      - ``design_coefficients.py``
+   * - G1
+     - A soft start that freezes every sample sits at duty 0 above the target when it starts from
+       a pre-charge above the target with the preset off and no load. The history starts at
+       ``DMIN`` and every output freezes there, and no phase sinks current before it has sourced
+       any, so the output stays at 1700 codes against a target of 1600 (a reviewer's, and two
+       others found the same). The clamp avoided it at slow slews.
+     - high
+     - A soft start with the preset off whose first sample lies above the committed target keeps
+       the clamp. Every other soft start freezes as run does.
+     - ``prebias_above_target``, model self-checks
+   * - G2
+     - The clamp kept for that ramp down winds the history up and overshoots. With ``SLEW``
+       0x2000 or 0x4000 a preset-off start from 1700 codes on two phases reached 1884 and 2255
+       codes, into OV (a reviewer's). The design before this change does the same.
+     - high
+     - Not mended. With the preset off the clamp is what gives the first pulse, and a freeze stalls
+       (G1). A reviewer proposed holding the low side in every skipped period of a ramp down and
+       entering run only after a sample reaches the target, which changes the modulators and the
+       sequencing and was not taken here. Stated in the interface specification and listed as a
+       known issue.
+     - none
+   * - G3
+     - A clamp chosen by ``T`` above the committed target also caught a rising soft start after a
+       commit lowered ``VTARGET`` below ``T``, and the output ran 132 codes above the ramp against
+       69 with the freeze (a reviewer's).
+     - medium
+     - The choice is made once, from the first sample and the ``VTARGET`` and ``VIN_GAIN`` active
+       in its hand-over cycle, and holds for the whole soft start.
+     - model self-checks, the unit bench
+   * - G4
+     - A ramp down that reaches the target before any negative error is taken (``SLEW`` 0, say)
+       leaves an unloaded preset-off output above the target, because the clamp then has nothing
+       to let in. The design before this change does the same.
+     - low
+     - Not mended, for the reason of G2. Stated in the interface specification.
+     - none
+   * - G5
+     - With the preset on, the ramp-down clamp also winds up, and a 1700-code pre-charge on two
+       phases reached 1925 codes (a reviewer's). The preset's first output already pulses, so the
+       low side can sink without the clamp.
+     - medium
+     - A soft start with the preset on freezes, ramp down included.
+     - ``preset_above_target``
+   * - G6
+     - An average gated by a valley capture above ``ZERO`` hangs on one LSB. At light load the
+       current reaches zero in the dead time and the valley reads the zero code, so an offset of
+       0.6 LSB set the flag on every sample and the average fell as before (a reviewer's).
+     - high
+     - The valley must lie above ``ZERO`` by a quarter of the period's peak-to-valley, and a skipped
+       period gives no flag.
+     - ``fast_add_after_light_load``, model self-checks
+   * - G7
+     - An average gated by the pulse width (at least ``MIN_ON`` and ``SKIP``) misses the dead time.
+       With ``MIN_ON`` and ``SKIP`` at 0, or at 1 MHz and 400 kHz, the light-load duty still lies
+       up to ``DEAD`` counts below the no-load duty and passes the test (a reviewer's).
+     - high
+     - Not adopted. The valley flag of G6 sees the negative current itself.
+     - model self-checks
+   * - G8
+     - An average that rises on every duty above it ratchets up on boosted and limited duties and
+       on pulsed loads, and reached 8202 against 4369 after 5 ms of 40 A pulses, so a later fast
+       add to twelve phases went into OV (a reviewer's).
+     - high
+     - Only steady samples count, ``|e| <= 16`` with no boost, in either direction.
+     - model self-checks
+   * - G9
+     - After a load release the duty sits at ``DMIN`` while the phase currents are still positive,
+       and an average gated only by the valley flag fell from 4802 to 3109 (a reviewer's).
+     - medium
+     - The steady test of G8 keeps a release out of the average.
+     - model self-checks
+   * - G10
+     - The ramp of a soft start draws a charging current (28 A at ``SLEW`` 0x0800) that sets the
+       valley flag with no load. The first such samples lag the ramp and are not steady, so a
+       record taken from them held the average near ``d0`` and a later fast add at 1 MHz went to
+       1281 codes, below UV (a reviewer's).
+     - high
+     - Only a steady sample handed over in run with ``V = 1`` sets the record. Soft-start samples
+       learn when they are steady, whatever ``V`` says.
+     - model self-checks, the unit bench
+   * - G11
+     - A rail that starts into light load and has not carried a load in run keeps the weakness
+       that this change mends: its average follows the light-load duty, and a fast add then
+       starts its phases low.
+     - high
+     - Not mended. Without the input voltage there is no better level. A reviewer proposed
+       requiring a legal ``VIN_GAIN`` whenever the fast add is on, which would take a documented
+       setting away. Listed as a known issue.
+     - none
+   * - G12
+     - The average weights the traced duties by sample, and with fewer driving phases than
+       samples per period each edge takes the duty just before it, so at 1 MHz on one phase at
+       20 A the average was 3754 against an applied 4628 (a reviewer's). The design before this
+       change does the same.
+     - low
+     - Not mended. Stated in the interface specification.
+     - none
+   * - G13
+     - Open statements: the preset paragraph still named a soft-start clamp, which target and
+       which cycle the clamp choice uses, whether the comparison is strict, raw or trimmed codes
+       and which ``ZERO`` the valley flag uses, which phases form ``V``, and when the record is
+       set.
+     - low
+     - Each is stated in the interface specification.
+     - model self-checks
+   * - G14
+     - With the preset on, a no-load pre-charge on twelve phases at 2 MHz with ``MIN_ON`` 16 was
+       pumped through the body diode in the dead time to OV in two reviewers' plants, under the
+       old rule and the new. Outside this change.
+     - medium
+     - Not reproduced in the project's testbench, where ``preset_start_90_0a`` and
+       ``preset_above_target`` pass on twelve phases. Listed as noticed, not mended.
+     - ``preset_start_90_0a``, ``preset_above_target``
 
 Droop-response and power-capping controller
 -------------------------------------------

@@ -269,6 +269,9 @@ saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift 
    arrived), recomputed by the time
    ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from the first cycle of a soft
    start until the rail current of a boundary after that cycle arrives.
+   Each rail current arrives with its valley flag ``V`` (see `Captures`_), and a sample takes the
+   ``V`` of the rail current whose droop it uses, so ``V`` is 0 from the first cycle of a soft
+   start until the rail current of a boundary after that cycle arrives.
 3. Products: each coefficient ``c`` multiplies a 32-bit operand. Error terms use ``e' << 8``,
    which for a whole number of codes is the error shifted left by 16, and output terms use the
    history value ``y``. A product is ``round20(c * operand)``.
@@ -282,11 +285,16 @@ saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift 
    that enter the history.
 
    * With crossed limits ``y[n] = hi``, and ``e'[n]`` enters.
-   * For a sample handed over in soft start ``y[n] = min(max(u[n], lo), hi)``, and ``e'[n]``
-     enters.
-   * A sample handed over in run is frozen when ``u[n] < lo`` and ``f[n] < 0``, or ``u[n] > hi``
-     and ``f[n] > 0``. Then ``y[n] = p[n]``, and 0 enters in place of ``e'[n]``.
+   * In a soft start with the preset off whose first sample lies above the committed target (a
+     ramp down from a pre-charge) ``y[n] = min(max(u[n], lo), hi)``, and ``e'[n]`` enters.
+   * A sample is frozen when ``u[n] < lo`` and ``f[n] < 0``, or ``u[n] > hi`` and ``f[n] > 0``.
+     Then ``y[n] = p[n]``, and 0 enters in place of ``e'[n]``.
    * Otherwise ``y[n] = u[n]`` without a clamp, and ``e'[n]`` enters.
+
+   The choice is made in the hand-over cycle ``h`` of the first sample of the soft start: the
+   preset is off when its ``VIN_GAIN`` acts as 0 (see `Soft-start preset`_), and the sample lies
+   above the committed target when its trimmed code ``v`` is greater than the active
+   ``VTARGET``. It holds for every sample of that soft start, whatever is committed later.
 
 7. Rescale: at a change of gain the history is rescaled after step 6 with the level ``R`` of
    step 8 and the ratio ``r = r(N'_prev, N'_n)`` from the table below, where ``N' = max(Nd, 1)``
@@ -303,9 +311,13 @@ saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift 
    ``D`` of its error. There is no clamp, and the duty before the shift is at most 29818.
    Otherwise ``R = A << 4``, with ``A`` the duty average after the duty of output ``n - 1``.
    ``A`` is unsigned 26 bits, a duty times 1024. The first output of a soft start loads it with
-   ``d0 << 10`` (see `Soft-start preset`_), and every traced duty, ``d[0]`` included, then
-   updates it as ``A = A + (((d[n] << 10) - A) >>> 8)``. Whenever the rail does not accept
-   samples, ``A``, the gain of the output before, the hold and any update in flight are cleared.
+   ``d0 << 10`` (see `Soft-start preset`_). A sample is steady when ``|e[n]| <= 16`` and its
+   boost ``b[n]`` is 0. The traced duty ``d[n]`` of a steady sample, ``d[0]`` included, updates
+   the average as ``A = A + (((d[n] << 10) - A) >>> 8)`` when the sample was handed over in soft
+   start, when its ``V`` is 1, or when the rail has not yet traced the duty of a steady sample
+   handed over in run with ``V = 1``. Otherwise ``A`` is unchanged. Whenever the rail does not
+   accept samples, ``A``, the record of such a duty, the gain of the output before, the hold and
+   any update in flight are cleared.
 9. Boost: with ``BOOST`` enabled and ``|e[n]| > THR``,
    ``b[n] = sign(e[n]) * ((|e[n]| - THR) << SHIFT)``, otherwise 0. Boost uses the raw error.
 10. Duty: ``d[n] = min(max((c[n] >>> 14) + b[n], DMIN), DMAX)`` with the clamped output
@@ -370,12 +382,27 @@ samples would walk the duty.
 ``R`` is the duty that holds ``T - D`` with no load, the preset formula with ``max(T - D, 0)`` in
 place of ``v``. The duty that holds a load on ``Nd`` phases lies above it by the drop across each phase,
 and that drop scales with the current per phase, so a rescale about ``R`` moves the history to
-where the new count carries the same load. We do not take ``R`` from the duty the rail has had,
-because at light load with pulse skipping the duty falls well below ``Vout / Vin``. Without a
-legal ``VIN_GAIN`` the controller has no input voltage, and ``R`` falls back to the average of
-the traced duty, which follows with a time constant of 256 outputs. At a steady load that level
-lies above the no-load duty by the drop at that load, and after a stretch at light load it lies
-below, so a rail without a legal ``VIN_GAIN`` comes through a change of gain less cleanly.
+where the new count carries the same load. Without a legal ``VIN_GAIN`` the controller has no
+input voltage, and ``R`` falls back to an average of the traced duty, which follows with a time
+constant of 256 outputs. At a steady load that level lies above the no-load duty by the drop at
+that load.
+
+In run the average learns only from duties that the power stages apply as traced, taken near
+regulation. At light load the inductor current turns negative before each rise, so the high
+side's body diode conducts in the dead time before the rise, and the modulators widen a short
+pulse to ``MIN_ON`` or skip it below ``SKIP``. The loop then settles at a traced duty well below
+the no-load duty (about 2490 against 4369 at 2 MHz after a stretch at 1 A), and an average of it
+would start added phases too low at a fast add. A valley flag of 1 says that every driving phase
+pulsed in its latest period and kept a clearly positive current before its rise, so once the rail
+has carried such a load in run, ``A`` learns only from such samples and holds that level through a
+stretch at light load. A load step or a release drives the duty far from the level for many
+samples, so only samples within 16 codes (8 mV) of the target and without boost count. The ramp
+of a soft start draws a charging current that can set ``V`` with no load at all, so soft-start
+samples neither set the record nor need ``V``. A rail that has not carried a load in run since it
+started has no better level, and its average follows every steady duty until it does, so a fast
+add after a start into light load without a legal ``VIN_GAIN`` still starts its phases low.
+The average also weights the duties by sample rather than by the pulse edges that apply them, so
+with fewer driving phases than samples per period it differs a little from the applied duty.
 
 The output at a change is formed with ``f[n]``, because its partial sum was built at the old gain.
 Its duty is therefore the one the old count would need, and for that one sample it drives the new
@@ -415,13 +442,21 @@ sum is the one a zero error would have left. Until the error turns, the duty fol
 0 would have kept only the part of the answer above 0, and the poles would then have carried the
 history up while the output was still high.
 
-Soft start keeps the clamp. A start from above the target with the preset off would otherwise
-sit at duty 0 above the target, because a frozen history never moves while the error is negative.
-A rescale in soft start can still leave the history outside ``DMIN`` to ``DMAX``, and the next
-soft-start output clamps again as usual. With crossed limits the history takes ``hi`` and the
-traced duty is ``DMAX``.
+A soft start freezes in the same way. A clamp would cut the filter's answer whenever the output
+overtakes the ramp, and the poles would then carry the history up while the output is still above
+the target. The one exception is a ramp down from a pre-charge above the target with the preset
+off. A phase never drives its low side before its first pulse (see `Power stages`_), and that
+history starts at ``DMIN``, so every output below ``lo`` with a negative error would freeze there
+and no pulse would ever let a low side pull an unloaded output down. The clamp lets the negative
+errors enter, and the filter's answer to them gives the first pulses. With a fast ``SLEW`` the
+wound-up history can then overshoot, and a ramp that reaches the target before any negative error
+is taken leaves an unloaded output above the target until a load draws it down. With the preset on
+the first output is ``d0``, whose pulse lets the low side sink from the first period, so a ramp
+down freezes like any other soft start. A rescale in a clamped soft start can leave the history
+outside ``DMIN`` to ``DMAX``, and the next output clamps again as usual. With crossed limits the
+history takes ``hi`` and the traced duty is ``DMAX``.
 
-The limits ``DMIN`` and ``DMAX``, the boost settings, ``Nd``, ``VIN_GAIN`` (the active
+The limits ``DMIN`` and ``DMAX``, the boost settings, ``Nd``, ``V``, ``VIN_GAIN`` (the active
 ``FEEDFORWARD`` field in the hand-over cycle) and whether the rail is in soft start are latched
 with the sample together with ``T`` and ``D``. A held sample uses all of them as they were at its
 hand-over. A ``DUTY_LIMIT`` commit therefore acts from the first sample handed over once it is
@@ -467,7 +502,7 @@ active ``FEEDFORWARD`` field in cycle ``h`` (0 when it lies outside 6711 to 2982
 
 ``VIN_GAIN = 0`` turns the preset off, and then ``d0 = DMIN`` (``DMAX`` with crossed limits). With ``VIN_GAIN = 0`` and
 ``DMIN = 0`` the partial sum and the history start at zero, so the first output is
-``round20(b0 * (e'[0] << 8))`` after saturation and the soft-start clamp. With ``DMIN`` above 0
+``round20(b0 * (e'[0] << 8))`` after saturation. With ``DMIN`` above 0
 the history and the average start at ``DMIN``, which holds an integrating filter at ``DMIN`` when
 the error is zero.
 
@@ -787,7 +822,8 @@ all strictly and with ``N`` and the levels of the cycle of the rail current. ``P
 * Below the shed level for ``DEBOUNCE`` consecutive boundaries, with ``N > PHASE_MIN``, one phase
   is shed: the highest-indexed waking phase if the rail has one, otherwise the highest-indexed
   active phase.
-* A rail current that is both above the add level and below the shed level counts as above.
+* A rail current that is both above the add level and below the shed level counts as above,
+  whatever ``N`` is, so at ``PHASE_MAX`` it neither adds nor counts toward a shed.
 * Both counts restart at zero after every add or shed, after every fast add, whenever ``AUTO`` is
   clear and outside run. A ``DEBOUNCE`` of 0 acts as 1.
 * When ``N`` is above ``PHASE_MAX`` (after a commit lowered it), every boundary decision in run
@@ -861,6 +897,16 @@ value and the period is marked clipped. A phase's average restarts from zero whe
 driving again after being off or isolated. The rail current is the sum of the latest averages of
 the rail's active and shedding phases, taken at each boundary, because a shedding phase still
 carries current until its last period ends.
+
+Each period average also gives a valley flag, which is 1 when the period had a pulse, neither
+capture is clipped and ``4 * (valley - ZERO) > peak - valley`` in raw codes with the phase's
+``ZERO``, so the current before the rise stays above zero by a quarter of the ripple seen. A phase
+keeps the flag of its latest period average with that average: a clipped period keeps both, and a
+phase whose average restarts from zero has its flag cleared until its next period average. At
+each boundary the rail's valley flag ``V`` is taken with the rail current from the same phases: it
+is 1 when at least one phase contributes to that rail current and every contributing phase has its
+flag set, and 0 otherwise. ``V`` travels with the rail current to the compensator, which uses it
+only for the duty average of step 8 of `Compensator arithmetic`_.
 
 A period counts when its phase is waking, active or shedding in the cycle of its falling edge,
 or of its phase start for a skipped period. A period is dropped when its phase is isolated before
