@@ -313,11 +313,11 @@ saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift 
    ``A`` is unsigned 26 bits, a duty times 1024. The first output of a soft start loads it with
    ``d0 << 10`` (see `Soft-start preset`_). A sample is steady when ``|e[n]| <= 16`` and its
    boost ``b[n]`` is 0. The traced duty ``d[n]`` of a steady sample, ``d[0]`` included, updates
-   the average as ``A = A + (((d[n] << 10) - A) >>> 8)`` when the sample was handed over in soft
-   start, when its ``V`` is 1, or when the rail has not yet traced the duty of a steady sample
-   handed over in run with ``V = 1``. Otherwise ``A`` is unchanged. Whenever the rail does not
-   accept samples, ``A``, the record of such a duty, the gain of the output before, the hold and
-   any update in flight are cleared.
+   the average as ``A = A + (((d[n] << 10) - A) >>> 8)`` when its ``V`` is 1 or when the rail
+   has not yet traced the duty of a steady sample handed over in run with ``V = 1``. Otherwise
+   ``A`` is unchanged. Whenever the rail does not accept samples, ``A``, the record of such a
+   duty, the gain of the output before, the hold and any update in flight are cleared, so every
+   steady sample of a soft start updates ``A``.
 9. Boost: with ``BOOST`` enabled and ``|e[n]| > THR``,
    ``b[n] = sign(e[n]) * ((|e[n]| - THR) << SHIFT)``, otherwise 0. Boost uses the raw error.
 10. Duty: ``d[n] = min(max((c[n] >>> 14) + b[n], DMIN), DMAX)`` with the clamped output
@@ -397,8 +397,8 @@ pulsed in its latest period and kept a clearly positive current before its rise,
 has carried such a load in run, ``A`` learns only from such samples and holds that level through a
 stretch at light load. A load step or a release drives the duty far from the level for many
 samples, so only samples within 16 codes (8 mV) of the target and without boost count. The ramp
-of a soft start draws a charging current that can set ``V`` with no load at all, so soft-start
-samples neither set the record nor need ``V``. A rail that has not carried a load in run since it
+of a soft start draws a charging current that can set ``V`` with no load at all, so only a run
+sample sets the record. A rail that has not carried a load in run since it
 started has no better level, and its average follows every steady duty until it does, so a fast
 add after a start into light load without a legal ``VIN_GAIN`` still starts its phases low.
 The average also weights the duties by sample rather than by the pulse edges that apply them, so
