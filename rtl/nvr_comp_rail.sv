@@ -704,9 +704,17 @@ module nvr_comp_rail
   // saturation for the errors. One operand enters per cycle and passes the subtract, two 33 by 8
   // products, their sum with R and the saturation, one stage each, so y[n] staged beside the
   // history register is written back in time for the a1 issue.
+  //
+  // The byte products are radix 4. The subtract stage also forms 3 (v - R), and every two bits of
+  // r then select 0, 1, 2 or 3 times the difference, so each byte adds four rows instead of eight.
   localparam int RESCALE_STAGES = 4;
   localparam int DIFF_W = ACC_W + 1;
+  localparam int TRIPLE_W = DIFF_W + 2;
   localparam int RATIO_HALF_W = RATIO_W / 2;
+  localparam int DIGIT_W = 2;
+  localparam int MAX_MULTIPLE = (1 << DIGIT_W) - 1;
+  localparam int RATIO_DIGITS = RATIO_W / DIGIT_W;
+  localparam int HALF_DIGITS = RATIO_HALF_W / DIGIT_W;
   localparam int HALF_PRODUCT_W = DIFF_W + RATIO_HALF_W + 1;
   localparam int RESCALE_SUM_W = DIFF_W + RATIO_W + 1;
   localparam int RESCALED_W = RESCALE_SUM_W - RATIO_FRAC;
@@ -725,9 +733,12 @@ module nvr_comp_rail
   logic          [    RESCALE_STAGES-1:0] rescale_output_r;
   rescale_dest_e [    RESCALE_STAGES-1:0] rescale_dest_r;
   logic signed   [             ACC_W-1:0] rescale_value_r;
+  logic signed   [             ACC_W-1:0] rescale_subtrahend;
+  logic signed   [            DIFF_W-1:0] rescale_diff;
   logic signed   [            DIFF_W-1:0] rescale_diff_r;
-  logic signed   [        RATIO_HALF_W:0] ratio_low;
-  logic signed   [        RATIO_HALF_W:0] ratio_high;
+  logic signed   [          TRIPLE_W-1:0] rescale_triple_r;
+  logic signed   [    HALF_PRODUCT_W-1:0] rescale_low;
+  logic signed   [    HALF_PRODUCT_W-1:0] rescale_high;
   logic signed   [    HALF_PRODUCT_W-1:0] rescale_low_r;
   logic signed   [    HALF_PRODUCT_W-1:0] rescale_high_r;
   logic signed   [             ACC_W-1:0] rescale_level_r;
@@ -775,19 +786,47 @@ module nvr_comp_rail
     end
   end
 
-  assign ratio_low = $signed({1'b0, ratio_r[RATIO_HALF_W-1:0]});
-  assign ratio_high = $signed({1'b0, ratio_r[RATIO_W-1:RATIO_HALF_W]});
+  assign rescale_subtrahend = rescale_output_r[0] ? level_r : '0;
+  assign rescale_diff = DIFF_W'(rescale_value_r) - DIFF_W'(rescale_subtrahend);
+
+  // Radix-4 rows, low byte first
+  logic        [RATIO_DIGITS-1:0][MAX_MULTIPLE:1] ratio_select_r;
+  logic signed [    TRIPLE_W-1:0]                 rescale_row    [RATIO_DIGITS];
+
+  always_comb begin
+    for (int digit = 0; digit < RATIO_DIGITS; digit++) begin
+      rescale_row[digit] = ({TRIPLE_W{ratio_select_r[digit][1]}} & TRIPLE_W'(rescale_diff_r))
+          | ({TRIPLE_W{ratio_select_r[digit][2]}} & (TRIPLE_W'(rescale_diff_r) <<< 1))
+          | ({TRIPLE_W{ratio_select_r[digit][3]}} & rescale_triple_r);
+    end
+  end
+
+  always_comb begin
+    rescale_low  = HALF_PRODUCT_W'(RESCALE_ROUND);
+    rescale_high = '0;
+    for (int digit = 0; digit < HALF_DIGITS; digit++) begin
+      rescale_low += HALF_PRODUCT_W'(rescale_row[digit]) <<< (DIGIT_W * digit);
+      rescale_high += HALF_PRODUCT_W'(rescale_row[HALF_DIGITS+digit]) <<< (DIGIT_W * digit);
+    end
+  end
+
   assign rescale_sum = RESCALE_SUM_W'(rescale_low_r)
       + (RESCALE_SUM_W'(rescale_high_r) <<< RATIO_HALF_W)
       + (RESCALE_SUM_W'(rescale_level_r) <<< RATIO_FRAC);
 
-  // Rescale data carries no reset, rescale_valid_r qualifies it
+  // Rescale data carries no reset, rescale_valid_r qualifies it. The digit selects follow ratio_r
+  // by a cycle, which still has them in place for the first product in s + 3.
   always_ff @(posedge i_clk) begin
+    for (int digit = 0; digit < RATIO_DIGITS; digit++) begin
+      for (int multiple = 1; multiple <= MAX_MULTIPLE; multiple++) begin
+        ratio_select_r[digit][multiple] <= ratio_r[DIGIT_W*digit+:DIGIT_W] == DIGIT_W'(multiple);
+      end
+    end
     rescale_value_r <= rescale_operand;
-    rescale_diff_r  <= rescale_output_r[0] ? DIFF_W'(rescale_value_r) - DIFF_W'(level_r)
-                                            : DIFF_W'(rescale_value_r);
-    rescale_low_r <= rescale_diff_r * ratio_low + HALF_PRODUCT_W'(RESCALE_ROUND);
-    rescale_high_r <= rescale_diff_r * ratio_high;
+    rescale_diff_r <= rescale_diff;
+    rescale_triple_r <= TRIPLE_W'(rescale_diff) + (TRIPLE_W'(rescale_diff) <<< 1);
+    rescale_low_r <= rescale_low;
+    rescale_high_r <= rescale_high;
     rescale_level_r <= rescale_output_r[1] ? level_r : '0;
     rescaled_r <= RESCALED_W'(rescale_sum >>> RATIO_FRAC);
   end
@@ -1617,6 +1656,14 @@ module nvr_comp_rail
   endproperty
   a_rescale_before_issue :
   assert property (p_rescale_before_issue);
+
+  // The digit selects lag ratio_r by a cycle, so the ratio must already be in ratio_r when an
+  // operand enters the subtract
+  property p_rescale_ratio_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) rescale_valid_r[0] |-> ratio_r == ratio;
+  endproperty
+  a_rescale_ratio_settled :
+  assert property (p_rescale_ratio_settled);
 
   property p_rescale_write_apart;
     @(posedge i_clk) disable iff (!i_rst_n)
