@@ -452,8 +452,11 @@ formed from ``e'[n]``, and a frozen output enters the history with an error of 0
 
 The rescale has a multiplier of the rail's own that takes one operand per cycle. The operand is
 registered in the cycle it is taken, and four stages follow. The first forms ``y - R`` in 33 bits,
-or passes an error as it is. The second multiplies it by the two bytes of ``r``, 33 by 8 bits each,
-and adds the rounding constant to the low product. The third adds the two products and ``R << 12``
+or passes an error as it is, together with three times that value. The second multiplies it by the
+two bytes of ``r`` in radix 4, with the rounding constant added to the low product. Each pair of
+bits of ``r`` selects 0, 1, 2 or 3 times the difference, so a byte product adds four rows instead
+of eight. The digit selects are registered from ``ratio_r`` one cycle after it, in time for the
+first product in ``s + 3``. The third adds the two products and ``R << 12``
 and shifts by 12, and the fourth saturates to 32 bits for an output or 24 bits for an error and
 writes the value back into the register it came from. A ``Y0`` that stands in the history is
 written into ``y1_r`` or ``y2_r`` and its preset tag is cleared. Because ``R`` is added and the
