@@ -29,12 +29,14 @@ went below UV and a load release on two phases went into OV. Two reviewers worke
 changed rule (a history that freezes while the output is beyond a limit in the direction of its
 error, and a rescale of the history at a change of gain) before its RTL and added cases F1 to
 F10. The N rows now say how the kept rule answers them. A ninth round, of the change that ended
-the soft-start clamp and kept the duty average from falling at light load, added cases G1 to G14.
+the soft-start clamp and kept the duty average from falling at light load, added cases G1 to G15.
 Four reviewers worked through four versions in turn before the RTL: a freeze in every soft-start
 sample with an average gated by a valley flag, a clamp for a ramp down with an average gated by
-the pulse width, then by a valley flag with a ripple margin and a steady test, and the kept
-version, which adds the fixes of the last review (the clamp only with the preset off, and the
-record of a loaded rail taken in run only). Those last fixes were not reviewed again. The
+the pulse width, then by a valley flag with a ripple margin and a steady test (an error within
+16 codes). The fourth review's fixes (the clamp only with the preset off, and the record of a
+loaded rail taken in run only) were built, and a run in the project's testbench then failed on the
+steady test (G15). The kept version counts the filter's own outputs instead, and a fifth reviewer
+worked through that version of the average before its RTL. The
 closed-loop figures marked as a reviewer's come from that reviewer's own plant and coefficient
 set, the others from the project's testbench.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
@@ -747,9 +749,9 @@ target, and medium where it corrupts a measurement or a record.
      - high
      - ``R`` is the duty that holds ``T - D`` with no load, ``(max(T - D, 0) * VIN_GAIN) >> 12``, when
        ``FEEDFORWARD.VIN_GAIN`` is legal. The average remains only as the level for a rail without
-       a legal ``VIN_GAIN``, and in run it learns only from steady samples whose phases all kept a
-       positive valley (G6 to G10), so it holds the level of the last load through a stretch at
-       light load. A rail that has not carried a load keeps the weakness (G11).
+       a legal ``VIN_GAIN``, and in run it learns only from the filter's own outputs whose phases
+       all kept a positive valley (G6 to G10, G15), so it holds the level of the last load through
+       a stretch at light load. A rail that has not carried a load keeps the weakness (G11).
      - ``fast_add_load_step``, ``shed_then_step_fast_add``, ``load_step_as_shed_ends``,
        ``fast_add_after_light_load``, model self-checks
    * - F2
@@ -883,13 +885,15 @@ target, and medium where it corrupts a measurement or a record.
        on pulsed loads, and reached 8202 against 4369 after 5 ms of 40 A pulses, so a later fast
        add to twelve phases went into OV (a reviewer's).
      - high
-     - Only steady samples count, ``|e| <= 16`` with no boost, in either direction.
+     - Only a duty that is the filter's own output counts, in either direction: limits not
+       crossed, ``lo <= u <= hi`` and no boost. Once the rail has carried a load in run, a duty
+       also needs ``V = 1``, so light-load transients no longer move the average.
      - model self-checks
    * - G9
      - After a load release the duty sits at ``DMIN`` while the phase currents are still positive,
        and an average gated only by the valley flag fell from 4802 to 3109 (a reviewer's).
      - medium
-     - The steady test of G8 keeps a release out of the average.
+     - A release holds the output frozen at ``DMIN``, and such a duty does not count (G8).
      - model self-checks
    * - G10
      - The ramp of a soft start draws a charging current (28 A at ``SLEW`` 0x0800) that sets the
@@ -897,8 +901,8 @@ target, and medium where it corrupts a measurement or a record.
        record taken from them held the average near ``d0`` and a later fast add at 1 MHz went to
        1281 codes, below UV (a reviewer's).
      - high
-     - Only a steady sample handed over in run with ``V = 1`` sets the record. Soft-start samples
-       learn when they are steady, whatever ``V`` says.
+     - Only a counting duty of a sample handed over in run with ``V = 1`` sets the record. The
+       record is clear through a soft start, so its counting duties learn whatever ``V`` says.
      - model self-checks, the unit bench
    * - G11
      - A rail that starts into light load and has not carried a load in run keeps the weakness
@@ -933,6 +937,16 @@ target, and medium where it corrupts a measurement or a record.
      - Not reproduced in the project's testbench, where ``preset_start_90_0a`` and
        ``preset_above_target`` pass on twelve phases. Listed as noticed, not mended.
      - ``preset_start_90_0a``, ``preset_above_target``
+   * - G15
+     - The steady test starves the average. Without a legal ``VIN_GAIN`` a rail that sheds from
+       twelve phases to one at 20 A at 2 MHz never comes within 16 codes of the target from its
+       soft start to its last shed (the ramp lag and the shed transients), so ``A`` stayed near
+       754, every shed rescaled the history about that level, and the output went into OV during
+       the light-load stretch (``fast_add_after_light_load`` on the built RTL and the model).
+     - high
+     - The steady test is replaced by the test of G8, which leaves out only the duties that are not
+       the filter's own output.
+     - ``fast_add_after_light_load``
 
 Droop-response and power-capping controller
 -------------------------------------------

@@ -311,13 +311,14 @@ saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift 
    ``D`` of its error. There is no clamp, and the duty before the shift is at most 29818.
    Otherwise ``R = A << 4``, with ``A`` the duty average after the duty of output ``n - 1``.
    ``A`` is unsigned 26 bits, a duty times 1024. The first output of a soft start loads it with
-   ``d0 << 10`` (see `Soft-start preset`_). A sample is steady when ``|e[n]| <= 16`` and its
-   boost ``b[n]`` is 0. The traced duty ``d[n]`` of a steady sample, ``d[0]`` included, updates
-   the average as ``A = A + (((d[n] << 10) - A) >>> 8)`` when its ``V`` is 1 or when the rail
-   has not yet traced the duty of a steady sample handed over in run with ``V = 1``. Otherwise
-   ``A`` is unchanged. Whenever the rail does not accept samples, ``A``, the record of such a
-   duty, the gain of the output before, the hold and any update in flight are cleared, so every
-   steady sample of a soft start updates ``A``.
+   ``d0 << 10`` (see `Soft-start preset`_). A duty counts when the limits are not crossed,
+   ``lo <= u[n] <= hi`` and ``b[n] = 0``, so that the traced duty is the filter's own output. A
+   duty that counts, ``d[0]`` included, updates the average as
+   ``A = A + (((d[n] << 10) - A) >>> 8)`` when its ``V`` is 1 or when the rail has not yet traced
+   a duty that counts from a sample handed over in run with ``V = 1``. Otherwise ``A`` is
+   unchanged. Whenever the rail does not accept samples, ``A``, the record of such a duty, the
+   gain of the output before, the hold and any update in flight are cleared, so every duty of a
+   soft start that counts updates ``A``.
 9. Boost: with ``BOOST`` enabled and ``|e[n]| > THR``,
    ``b[n] = sign(e[n]) * ((|e[n]| - THR) << SHIFT)``, otherwise 0. Boost uses the raw error.
 10. Duty: ``d[n] = min(max((c[n] >>> 14) + b[n], DMIN), DMAX)`` with the clamped output
@@ -395,12 +396,12 @@ the no-load duty (about 2490 against 4369 at 2 MHz after a stretch at 1 A), and 
 would start added phases too low at a fast add. A valley flag of 1 says that every driving phase
 pulsed in its latest period and kept a clearly positive current before its rise, so once the rail
 has carried such a load in run, ``A`` learns only from such samples and holds that level through a
-stretch at light load. A load step or a release drives the duty far from the level for many
-samples, so only samples within 16 codes (8 mV) of the target and without boost count. The ramp
-of a soft start draws a charging current that can set ``V`` with no load at all, so only a run
-sample sets the record. A rail that has not carried a load in run since it
-started has no better level, and its average follows every steady duty until it does, so a fast
-add after a start into light load without a legal ``VIN_GAIN`` still starts its phases low.
+stretch at light load. A duty held at ``DMIN`` or ``DMAX`` (a load release frozen at ``DMIN``,
+say) or raised by boost is not the filter's answer, so it is left out. The ramp of a soft start
+draws a charging current that can set ``V`` with no load at all, so only a run sample sets the
+record. A rail that has not carried a load in run since it started has no better level, and its
+average follows every duty that counts until it does, so a fast add after a start into light load
+without a legal ``VIN_GAIN`` still starts its phases low.
 The average also weights the duties by sample rather than by the pulse edges that apply them, so
 with fewer driving phases than samples per period it differs a little from the applied duty.
 
