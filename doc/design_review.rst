@@ -29,14 +29,15 @@ went below UV and a load release on two phases went into OV. Two reviewers worke
 changed rule (a history that freezes while the output is beyond a limit in the direction of its
 error, and a rescale of the history at a change of gain) before its RTL and added cases F1 to
 F10. The N rows now say how the kept rule answers them. A ninth round, of the change that ended
-the soft-start clamp and kept the duty average from falling at light load, added cases G1 to G15.
+the soft-start clamp and kept the duty average from falling at light load, added cases G1 to G18.
 Four reviewers worked through four versions in turn before the RTL: a freeze in every soft-start
 sample with an average gated by a valley flag, a clamp for a ramp down with an average gated by
 the pulse width, then by a valley flag with a ripple margin and a steady test (an error within
 16 codes). The fourth review's fixes (the clamp only with the preset off, and the record of a
 loaded rail taken in run only) were built, and a run in the project's testbench then failed on the
-steady test (G15). The kept version counts the filter's own outputs instead, and a fifth reviewer
-worked through that version of the average before its RTL. The
+steady test (G15). The next version counted the filter's own outputs instead, and a fifth
+reviewer worked through it before its RTL. The kept version adds that review's fix for the record
+(G16), which was not reviewed again. The
 closed-loop figures marked as a reviewer's come from that reviewer's own plant and coefficient
 set, the others from the project's testbench.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
@@ -947,6 +948,35 @@ target, and medium where it corrupts a measurement or a record.
      - The steady test is replaced by the test of G8, which leaves out only the duties that are not
        the filter's own output.
      - ``fast_add_after_light_load``
+   * - G16
+     - A record set by the first counting run duty with ``V = 1`` takes the ramp's charging current,
+       which can still flow for a few boundaries after run begins while the output lags. At
+       400 kHz with two samples per period and a 120 us ramp the average froze at 600 against
+       about 4450, and the sheds at no load that followed rescaled about it and went to 2048 and
+       1197 codes (a reviewer's).
+     - high
+     - The record also needs ``|e| <= 16``, so it is set only once the output has reached the
+       target under load. Until then the average follows every duty that counts, as before this
+       change. The reviewer's counter of 64 loaded duties with a faster average was not taken.
+     - model self-checks, the unit bench
+   * - G17
+     - A short load pulse at light load (20 us of 40 A on one phase) moves the average only part
+       of the way before the light load holds it, so a later fast add still starts low (a
+       reviewer's arithmetic).
+     - medium
+     - Not mended. Without the pulse the same rail would keep its light-load level (G11), so the
+       pulse does not make it worse. Listed with G11.
+     - none
+   * - G18
+     - The margin of a quarter of the ripple makes the load that sets ``V`` depend on the switching
+       frequency (about 1.9 A per phase at 2 MHz, 3.7 A at 1 MHz and 9.3 A at 400 kHz with the
+       project's phases). Twelve phases at 1 MHz carrying 42 A never set ``V``, so after a shed to
+       one phase at 1 A the average learns the light-load duty, about 874 low (a reviewer's
+       arithmetic).
+     - medium
+     - Not mended. A programmable margin would be a new register. The thresholds are stated in the
+       interface specification and the limit is listed with G11.
+     - none
 
 Droop-response and power-capping controller
 -------------------------------------------

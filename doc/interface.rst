@@ -314,8 +314,9 @@ saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift 
    ``d0 << 10`` (see `Soft-start preset`_). A duty counts when the limits are not crossed,
    ``lo <= u[n] <= hi`` and ``b[n] = 0``, so that the traced duty is the filter's own output. A
    duty that counts, ``d[0]`` included, updates the average as
-   ``A = A + (((d[n] << 10) - A) >>> 8)`` when its ``V`` is 1 or when the rail has not yet traced
-   a duty that counts from a sample handed over in run with ``V = 1``. Otherwise ``A`` is
+   ``A = A + (((d[n] << 10) - A) >>> 8)`` when its ``V`` is 1 or when the rail has no record of
+   a load yet. The record is set by a duty that counts from a sample handed over in run with
+   ``V = 1`` and ``|e[n]| <= 16``, after its own update of ``A``. Otherwise ``A`` is
    unchanged. Whenever the rail does not accept samples, ``A``, the record of such a duty, the
    gain of the output before, the hold and any update in flight are cleared, so every duty of a
    soft start that counts updates ``A``.
@@ -398,10 +399,15 @@ pulsed in its latest period and kept a clearly positive current before its rise,
 has carried such a load in run, ``A`` learns only from such samples and holds that level through a
 stretch at light load. A duty held at ``DMIN`` or ``DMAX`` (a load release frozen at ``DMIN``,
 say) or raised by boost is not the filter's answer, so it is left out. The ramp of a soft start
-draws a charging current that can set ``V`` with no load at all, so only a run sample sets the
-record. A rail that has not carried a load in run since it started has no better level, and its
-average follows every duty that counts until it does, so a fast add after a start into light load
-without a legal ``VIN_GAIN`` still starts its phases low.
+draws a charging current that can set ``V`` with no load at all, and the output can still lag the
+target for a while after run begins, so only a run sample within 16 codes (8 mV) of the target
+sets the record. Until then the average follows every duty that counts. A rail that has not
+carried a load in run since it started therefore has no better level than its light-load duty,
+and a fast add after a start into light load without a legal ``VIN_GAIN`` still starts its phases
+low. The margin of a quarter of the ripple also sets how much load it takes to set ``V``. With the
+project's 150 nH phases at 0.8 V from 12 V a phase needs about 1.9 A at 2 MHz, 3.7 A at 1 MHz and
+9.3 A at 400 kHz, so at the lower frequencies a rail whose phases carry less than that keeps
+following its duty.
 The average also weights the duties by sample rather than by the pulse edges that apply them, so
 with fewer driving phases than samples per period it differs a little from the applied duty.
 
