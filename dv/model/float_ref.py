@@ -31,15 +31,18 @@ DUTY_SCALE = 2.0**-16
 Y_MIN = -2.0
 Y_MAX = 2.0 - Y_SCALE
 
-# Outputs of a preset start handed over in soft start
+# Outputs of a preset start handed over in soft start, and how far below the recorded target a
+# ramp-down run commits its target so that those outputs keep the clamp
 SOFT_OUTPUTS = 50
+RAMP_DOWN = 100
 
 # Driving counts and how many samples each lasts, so the gain changes up and down, with Nd 0 after 1
 CHANGING = ((1, 40), (4, 10), (12, 35), (2, 5), (2, 20), (6, 50), (0, 20), (1, 30), (3, 25), (8, 3), (5, 60))
 FLOOR = 0x0800
 
 
-def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, before=None, soft_start=False):
+def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, before=None, soft_start=False,
+               target=0):
     """One sample of lfilter from the fixed-point state, with the same nonlinearities in floating point.
 
     The new error is scaled by G(N) / 4096 without rounding, the history holds the fixed-point
@@ -82,13 +85,15 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
         output_error = float(np.clip(error * gain_of(before) * ERROR_LSB / GAIN_ONE, ERROR_MIN, ERROR_MAX))
     u = min(max(partial + b[0] * output_error, Y_MIN), Y_MAX)
 
-    # History: crossed limits, the soft-start clamp, a freeze beyond a limit, or u as it is
+    # History: crossed limits, the clamp of a soft start with T above the committed target, a
+    # freeze beyond a limit, or u as it is
     dmin = cfg.dmin * DUTY_SCALE
     dmax = cfg.dmax * DUTY_SCALE
     frozen = (u < dmin and output_error < 0) or (u > dmax and output_error > 0)
+    clamp = soft_start and target > cfg.vtarget
     if dmin > dmax:
         history = dmax
-    elif soft_start:
+    elif clamp:
         history = min(max(u, dmin), dmax)
     elif frozen:
         history = partial
@@ -99,7 +104,7 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
     # of the error, so there the other history is a reference too
     other = None
     near = (output_error < 0 and abs(u - dmin) <= TOLERANCE) or (output_error > 0 and abs(u - dmax) <= TOLERANCE)
-    if near and dmin <= dmax and not soft_start:
+    if near and dmin <= dmax and not clamp:
         other = u if frozen else partial
 
     boost = 0.0
@@ -150,11 +155,13 @@ def variant(values, kind):
 
 def replay(case, count=MAX_PHASES, gain=None, kind=""):
     """Bit-exact duties and histories and the float reference over one recorded sequence, optionally
-    from a soft-start preset, on a changed coefficient set or with DMIN raised."""
+    from a soft-start preset, on a changed coefficient set, with DMIN raised or as a ramp down."""
     coef_sets = {bank: variant(values, kind) for bank, values in case.coefs.items()}
     regs = dict(case.regs)
     if kind == "floor":
         regs["DUTY_LIMIT"] = (regs["DUTY_LIMIT"] & ~0xFFFF) | FLOOR
+    if kind == "ramp down":
+        regs["VTARGET"] -= RAMP_DOWN
     pending = {}
     actions = {}
     for sample, text in case.actions:
@@ -165,6 +172,7 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
     fixed = []
     reference = []
     frozen = 0
+    clamped = 0
     near = 0
     either = 0
     vin_gain = gain or 0
@@ -188,11 +196,12 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
         soft_start = gain is not None and number < SOFT_OUTPUTS
         before = (list(comp.errors), list(comp.outputs), comp.last_count, comp.average)
         history, other, duty = float_step(coefs, comp.errors, comp.outputs, error, cfg, counts[number], start,
-                                          before[2], soft_start)
-        result = comp.step(error, coefs, cfg, counts[number], soft_start, target, vin_gain)
+                                          before[2], soft_start, target)
+        result = comp.step(error, coefs, cfg, counts[number], soft_start, target, vin_gain, target)
         outputs, errors = float_rescale(before[0], before[1], result.history, before[2], counts[number], target,
                                         vin_gain, before[3])
         frozen += result.frozen
+        clamped += soft_start and target > cfg.vtarget and not cfg.dmin << 14 <= result.output <= cfg.dmax << 14
         if other is not None:
             near += 1
             if abs(other - result.history * Y_SCALE) < abs(history - result.history * Y_SCALE):
@@ -201,7 +210,7 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
         fixed.append((result.duty * DUTY_SCALE, result.history * Y_SCALE, np.array(result.next_outputs) * Y_SCALE,
                        np.array(result.next_errors[1:], dtype=float)))
         reference.append((duty, history, outputs, errors))
-    return fixed, reference, frozen, near, either
+    return fixed, reference, frozen, clamped, near, either
 
 
 def deviations(fixed, reference):
@@ -224,11 +233,13 @@ def main():
     if not paths:
         print("no recorded sequences found")
         failed = 1
-    # Every sequence also runs from a preset at 12 V, on its own set, a leaky one, one with a3 = 0
-    # and with DMIN raised. Duties and histories are both held to the bound.
-    starts = [(None, ""), (PRESET_GAIN, ""), (PRESET_GAIN, "leaky"), (PRESET_GAIN, "no a3"), (PRESET_GAIN, "floor")]
+    # Every sequence also runs from a preset at 12 V, on its own set, a leaky one, one with a3 = 0,
+    # with DMIN raised and as a ramp down. Duties and histories are both held to the bound.
+    starts = [(None, ""), (PRESET_GAIN, ""), (PRESET_GAIN, "leaky"), (PRESET_GAIN, "no a3"), (PRESET_GAIN, "floor"),
+              (PRESET_GAIN, "ramp down")]
     below_total = 0
     frozen_total = 0
+    clamped_total = 0
     near_total = 0
     either_total = 0
     limits = np.array([TOLERANCE, TOLERANCE, TOLERANCE, ERROR_TOLERANCE])
@@ -237,7 +248,7 @@ def main():
         for gain, kind in starts:
             label = (", preset" if gain else "") + (f", {kind}" if kind else "")
             for count in counts:
-                fixed, reference, frozen, near, either = replay(case, count, gain, kind)
+                fixed, reference, frozen, clamped, near, either = replay(case, count, gain, kind)
                 if not fixed:
                     failed += 1
                     continue
@@ -250,17 +261,20 @@ def main():
                 below = sum(1 for row in fixed if row[1] < dmin)
                 below_total += below
                 frozen_total += frozen
+                clamped_total += clamped
                 near_total += near
                 either_total += either
                 print(f"{case.name} N={count}{label}: {len(fixed)} outputs, first {fixed[0][0] / DUTY_SCALE:.0f}, "
-                      f"{below} below DMIN, {frozen} frozen, {near} decided at a limit ({either} the other way), "
+                      f"{below} below DMIN, {frozen} frozen, {clamped} clamped in soft start, {near} decided at a "
+                      f"limit ({either} the other way), "
                       f"largest deviation {deviation[:, 0].max() * 4096:.4f} x 2^-12 (duty, sample {worst[0]}), "
                       f"{deviation[:, 1].max() * 4096:.4f} x 2^-12 (history, sample {worst[1]}), "
                       f"{deviation[:, 2].max() * 4096:.4f} x 2^-12 (rescaled outputs, sample {worst[2]}) and "
                       f"{deviation[:, 3].max():.4f} LSB of e' (rescaled errors, sample {worst[3]}), "
                       f"{int(bad.sum())} outside")
-    print(f"{below_total} histories below DMIN, {frozen_total} frozen outputs, {near_total} freezes decided within "
-          f"the tolerance of a limit, {either_total} of them the other way in fixed point")
+    print(f"{below_total} histories below DMIN, {frozen_total} frozen outputs, {clamped_total} soft-start outputs "
+          f"clamped, {near_total} freezes decided within the tolerance of a limit, {either_total} of them the other "
+          f"way in fixed point")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -256,7 +256,7 @@ def strobe_mask(strb):
 
 @dataclass
 class CompConfig:
-    """Settings of one rail that the compensator reads."""
+    """Settings of one rail that the compensator reads, the committed target among them."""
 
     dmin: int = 0
     dmax: int = 0xE000
@@ -264,11 +264,17 @@ class CompConfig:
     boost_threshold: int = 0
     boost_shift: int = 0
     period: int = 600
+    vtarget: int = 0
+    min_on: int = 16
+    skip: int = 4
 
     @classmethod
     def from_regs(cls, regs):
         limit = regs["DUTY_LIMIT"]
         boost = regs["BOOST"]
+
+        # Recorded sequences carry no PWM_TIMING and take its reset value
+        timing = regs.get("PWM_TIMING", RAIL_REGS[0x28][3])
         return cls(
             dmin=limit & 0xFFFF,
             dmax=(limit >> 16) & 0xFFFF,
@@ -276,6 +282,9 @@ class CompConfig:
             boost_threshold=boost & 0xFFF,
             boost_shift=(boost >> 16) & 0xF,
             period=regs["PERIOD"],
+            vtarget=regs.get("VTARGET", 0) & 0xFFF,
+            min_on=timing & 0xFF,
+            skip=(timing >> 24) & 0xFF,
         )
 
 
@@ -352,9 +361,9 @@ class CompensatorRail:
             total = sat(total + round20(coef * operand), 32)
         return total
 
-    def step(self, error, coefs, cfg, count=MAX_PHASES, soft_start=False, setpoint=0, vin_gain=0):
+    def step(self, error, coefs, cfg, count=MAX_PHASES, soft_start=False, setpoint=0, vin_gain=0, target=0):
         """Run one sample with the seven coefficients of its output and what was latched with it:
-        the driving count, whether it was handed over in soft start, T - D and VIN_GAIN."""
+        the driving count, whether it was handed over in soft start, T - D, VIN_GAIN and T."""
         error = sat(error, 16)
         count = min(max(count, 1), MAX_PHASES)
         scaled = normalize(error, count)
@@ -377,7 +386,7 @@ class CompensatorRail:
         frozen = False
         if cfg.dmin > cfg.dmax:
             history = ceiling
-        elif soft_start:
+        elif soft_start and target > cfg.vtarget:
             history = min(max(output, floor), ceiling)
         elif (output < floor and output_error < 0) or (output > ceiling and output_error > 0):
             frozen = True
@@ -403,11 +412,14 @@ class CompensatorRail:
             self.errors[1:] = [rescale_error(value, ratio) for value in self.errors[1:]]
             self.outputs = [rescale_output(value, level, ratio) for value in self.outputs]
 
-        self.average += ((duty << AVERAGE_FRAC) - self.average) >> AVERAGE_SHIFT
+        # A duty whose pulse the modulators widen to MIN_ON or skip may only raise the average
+        ontime = ontime_of(duty, cfg.period)
+        width = ontime >> 4
+        if duty << AVERAGE_FRAC > self.average or (width >= cfg.min_on and width >= cfg.skip):
+            self.average += ((duty << AVERAGE_FRAC) - self.average) >> AVERAGE_SHIFT
         self.last_count = count
-        return CompResult(error, scaled, output_error, partial, output, history, boost, duty,
-                          ontime_of(duty, cfg.period), changed, frozen, ratio, level, tuple(self.errors),
-                          tuple(self.outputs))
+        return CompResult(error, scaled, output_error, partial, output, history, boost, duty, ontime, changed,
+                          frozen, ratio, level, tuple(self.errors), tuple(self.outputs))
 
 
 def slew_step(target, committed, rate, steps=1):
@@ -1577,7 +1589,7 @@ class TraceModel:
                         if sample.first:
                             trial.preset(preset_duty(sample.value, sample.vin_gain, sample.config))
                         result = trial.step(error, rail.coef[bank], sample.config, count, sample.soft_start,
-                                            sample.target - droop, sample.vin_gain)
+                                            sample.target - droop, sample.vin_gain, sample.target)
                         candidates.append((result, trial))
         match = [c for c in candidates if c[0].duty == value]
         if match:

@@ -56,14 +56,15 @@ def test_first_output():
 
 
 def test_clamps_and_boost():
+    # Soft start with T at 1700 above the committed 1600, a ramp down that keeps the clamp
     coefs = [1 << 22, 0, 0, 0, 1 << 20, 0, 0]
-    cfg = CompConfig(dmin=0x0400, dmax=0x2000, period=600)
+    cfg = CompConfig(dmin=0x0400, dmax=0x2000, period=600, vtarget=1600)
     rail = CompensatorRail()
     for _ in range(20):
-        result = rail.step(4000, coefs, cfg, soft_start=True)
-    expect(result.history == 0x2000 << 14, "soft-start history held at DMAX")
+        result = rail.step(4000, coefs, cfg, soft_start=True, target=1700)
+    expect(result.history == 0x2000 << 14, "ramp-down history held at DMAX")
     expect(result.duty == 0x2000, "duty at DMAX")
-    result = rail.step(-4000, coefs, cfg, soft_start=True)
+    result = rail.step(-4000, coefs, cfg, soft_start=True, target=1700)
     expect(result.history == 0x0400 << 14, "history leaves the clamp at once")
     for _ in range(20):
         result = rail.step(4000, coefs, cfg)
@@ -127,7 +128,7 @@ def synthetic_trace(corrupt=None, gain=0, expected_gain=None):
 
     # Four active phases, so the error is scaled by G(4) = 12288
     rail = CompensatorRail()
-    cfg = CompConfig(dmin=0, dmax=0x4000, period=600)
+    cfg = CompConfig(dmin=0, dmax=0x4000, period=600, vtarget=1600)
     for number in range(40):
         strobe = start + 20 + 50 * number
         raw = 1600 + (number * 7) % 11 - 5
@@ -136,7 +137,7 @@ def synthetic_trace(corrupt=None, gain=0, expected_gain=None):
         lines.append(f"E {strobe + 4} 0 {raw} {target}")
         if number == 0:
             rail.preset(preset_duty(raw, gain if expected_gain is None else expected_gain, cfg))
-        result = rail.step(target - raw, COEFS, cfg, 4, number == 0)
+        result = rail.step(target - raw, COEFS, cfg, 4, number == 0, target=target)
         duty = result.duty
         if number == corrupt:
             duty ^= 1
@@ -242,18 +243,21 @@ def test_preset():
         print(f"FAIL preset replay: {message}")
     expect(check.failed == 0, "preset trace passes")
 
-    # Every sample carries VIN_GAIN for the rescale, not only the first
+    # Every sample carries VIN_GAIN for the rescale, not only the first, and the committed target
+    # and PWM_TIMING fields
     model = TraceModel(1, 4)
     latched = []
     traced = model.duty
 
     def record(cycle, index, value):
-        latched.append(model.rails[index].pending[0].vin_gain)
+        sample = model.rails[index].pending[0]
+        latched.append((sample.vin_gain, sample.config.vtarget, sample.config.min_on, sample.config.skip))
         traced(cycle, index, value)
 
     model.duty = record
     model.replay(synthetic_trace(gain=11185))
-    expect(len(latched) == 40 and set(latched) == {11185}, "every sample latches VIN_GAIN")
+    expect(len(latched) == 40 and set(latched) == {(11185, 1600, 16, 4)},
+           "every sample latches VIN_GAIN, VTARGET, MIN_ON and SKIP")
     check = TraceModel(1, 4).replay(synthetic_trace(gain=11185, expected_gain=0))
     expect(check.failed >= 1, "a soft start without its preset is found")
     check = TraceModel(1, 4).replay(synthetic_trace(gain=0, expected_gain=11185))
@@ -285,7 +289,7 @@ def test_hold():
         lines.append(f"W {2 + index} 0x{0x440 + 4 * index:03x} 0x{coef & 0xFFFFFF:x} 15 0")
     lines += ["W 8 0x10c 0x640 15 0", "W 9 0x13c 0x1 15 0", "W 9 0x100 0x100 2 0", "C 10 0"]
     rail = CompensatorRail()
-    cfg = CompConfig()
+    cfg = CompConfig(vtarget=1600)
 
     # 100 starts in its own slot and keeps the rail busy to 116, 103 waits for 117 and keeps it
     # busy to 132 from another slot, 203 is held for 217 and replaced by 206. A duty is traced 15
@@ -296,7 +300,7 @@ def test_hold():
         lines.append(f"E {cycle} 0 {value} {1590 if cycle == 100 else 1600}")
     for start, (cycle, value) in zip((100, 117, 200, 217), kept):
         target = 1590 if cycle == 100 else 1600
-        duty = rail.step(target - value, COEFS, cfg, soft_start=start < 102).duty
+        duty = rail.step(target - value, COEFS, cfg, soft_start=start < 102, target=target).duty
         lines.append(f"D {start + 15 - start % 2} 0 {duty}")
     lines.append("R 400 0x15c 0x1 0")
     lines.sort(key=lambda text: int(text.split()[1]))
@@ -590,7 +594,7 @@ class RuleRail:
         self.average = 0 if start is None else start * 1024
         self.count = None
 
-    def step(self, error, coefs, cfg, count, soft_start, setpoint=0, vin_gain=0):
+    def step(self, error, coefs, cfg, count, soft_start, setpoint=0, vin_gain=0, target=0):
         error = sat(error, 16)
         scaled = spec_normalize(error, count)
         changed = self.count is not None and spec_gain(count) != spec_gain(self.count)
@@ -602,7 +606,7 @@ class RuleRail:
         entered = scaled
         if cfg.dmin > cfg.dmax:
             history = high
-        elif soft_start:
+        elif soft_start and target > cfg.vtarget:
             history = min(max(output, low), high)
         elif output < low and output_error < 0 or output > high and output_error > 0:
             history, entered = partial, 0
@@ -621,7 +625,9 @@ class RuleRail:
             level = spec_level(setpoint, vin_gain, self.average)
             outputs = [spec_about(value, level, ratio) for value in outputs]
         self.errors, self.outputs = errors, outputs
-        self.average += math.floor(Fraction(duty * 1024 - self.average, 256))
+        width = math.floor(Fraction(math.floor(Fraction(duty * cfg.period, 4096)), 16))
+        if duty * 1024 > self.average or width >= max(cfg.min_on, cfg.skip):
+            self.average += math.floor(Fraction(duty * 1024 - self.average, 256))
         self.count = count
         return output_error, output, duty
 
@@ -780,17 +786,65 @@ def test_freeze():
 
 
 def test_soft_start_and_crossed():
-    limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600)
-    rail = CompensatorRail()
-    rail.preset(4096)
-    rail.step(0, INTEGRATOR, limits, 12, True)
-    result = rail.step(2000, INTEGRATOR, limits, 12, True)
-    expect(not result.frozen and result.next_outputs[0] == 0x2000 << 14, "soft start clamps at DMAX")
+    # An integrator started at 4096 with the committed target at 1600
+    limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600, vtarget=1600)
+    start = 4096 << 14
+
+    def soft_rail(cfg=limits):
+        rail = CompensatorRail()
+        rail.preset(4096)
+        rail.step(0, INTEGRATOR, cfg, 12, True, target=1200)
+        return rail
+
+    # A rising ramp (T below the committed target) freezes as in run
+    rail = soft_rail()
+    result = rail.step(2000, INTEGRATOR, limits, 12, True, target=1200)
+    expect(result.frozen and result.next_outputs[0] == start and result.next_errors[0] == 0,
+           "rising soft start frozen above DMAX: p[n] and 0")
+    expect(result.duty == 0x2000, "and traces DMAX")
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True, target=1200)
+    expect(result.frozen and result.next_outputs[0] == start and result.next_errors[0] == 0,
+           "rising soft start frozen below DMIN, the answer is not cut")
+    expect(result.duty == 0x0800, "and traces DMIN")
+    result = rail.step(30, INTEGRATOR, limits, 12, True, target=1200)
+    expect(not result.frozen and result.next_outputs[0] == start + (30 << 16), "inside the limits y = u")
+    lowered = CompConfig(dmin=0x0800, dmax=0x0C00, period=600, vtarget=1600)
+    rail = soft_rail(lowered)
+    result = rail.step(-10, INTEGRATOR, lowered, 12, True, target=1599)
+    expect(not result.frozen and result.next_outputs[0] == start - (10 << 16) and result.duty == 0x0C00,
+           "rising soft start above DMAX with f < 0 enters unclamped")
+    rail = soft_rail()
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True, target=1600)
+    expect(result.frozen and result.next_outputs[0] == start, "T at the committed target is not above it")
+
+    # A ramp down from a pre-charge (T above the committed target) keeps the clamp
+    rail = soft_rail()
+    result = rail.step(2000, INTEGRATOR, limits, 12, True, target=1601)
+    expect(not result.frozen and result.next_outputs[0] == 0x2000 << 14, "ramp down clamps at DMAX")
     expect(result.next_errors[0] == 2000 << 8, "and its error enters")
-    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
-    expect(result.next_outputs[0] == 0x0800 << 14 and result.next_errors[0] == -4000 << 8, "soft start clamps at DMIN")
-    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True, target=1900)
+    expect(result.next_outputs[0] == 0x0800 << 14 and result.next_errors[0] == -4000 << 8, "ramp down clamps at DMIN")
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True, target=1900)
     expect(result.next_outputs[0] == 0x0800 << 14 and result.duty == 0x0800, "and stays there")
+
+    # The same T in run freezes, the clamp is for soft start only
+    rail = soft_rail()
+    result = rail.step(-4000, INTEGRATOR, limits, 12, False, target=1900)
+    expect(result.frozen and result.next_outputs[0] == start, "T above the committed target in run freezes")
+
+    # With the preset off, a start above the target must still get pulses whose low side pulls
+    # the output down. Under the clamp the negative errors enter and the b1 to b3 terms give
+    # pulses as the error shrinks, and a frozen history would stay at duty 0.
+    floor = CompConfig(dmin=0, dmax=0xE000, period=600, vtarget=1600)
+    errors = (-200, -150, -100, -60, -30, -10)
+    rail = CompensatorRail()
+    rail.preset(0)
+    duties = [rail.step(error, COEFS, floor, 12, True, target=1800).duty for error in errors]
+    expect(duties[0] == 0 and min(duties[1:]) > 0, f"ramp down from above the target pulses, {duties}")
+    rail = CompensatorRail()
+    rail.preset(0)
+    duties = [rail.step(error, COEFS, floor, 12, True, target=1500).duty for error in errors]
+    expect(duties == [0] * 6 and rail.outputs == [0] * 3, "the same errors in a rising soft start stay frozen at 0")
 
     # Crossed limits hold y at DMAX and take e', in run and in soft start
     crossed = CompConfig(dmin=0x5000, dmax=0x4000, period=600)
@@ -836,14 +890,15 @@ def test_traced_duty():
 
 
 def test_average():
-    wide = CompConfig(dmin=0, dmax=0xE000, period=600)
+    # MIN_ON 0 and SKIP 0 let every duty move the average
+    ungated = CompConfig(dmin=0, dmax=0xE000, period=600, min_on=0, skip=0)
     rail = CompensatorRail()
     rail.preset(1000)
     expect(rail.average == 1000 * 1024, "preset loads d0 << 10")
     average = 1000 * 1024
     for error, count in ((0, 4), (1, 4), (0, 4), (-2, 4), (0, 2), (0, 2), (30, 6), (-30, 12)):
         level = average * 16
-        result = rail.step(error, [1 << 18] + [0] * 6, wide, count)
+        result = rail.step(error, [1 << 18] + [0] * 6, ungated, count)
         if result.changed:
             expect(result.level == level, f"R is the average after the duty before, {count}")
         average += math.floor(Fraction(result.duty * 1024 - average, 256))
@@ -853,8 +908,44 @@ def test_average():
     quarter = [1 << 18, 0, 0, 0, 1 << 20, 0, 0]
     rail = CompensatorRail()
     rail.preset(1000)
-    expect(rail.step(1, quarter, wide, 12).duty == 1001 and rail.average == 1024000 + 4, "one LSB up adds 4")
-    expect(rail.step(-1, quarter, wide, 12).duty == 1000 and rail.average == 1024000 + 3, "four below takes 1 off")
+    expect(rail.step(1, quarter, ungated, 12).duty == 1001 and rail.average == 1024000 + 4, "one LSB up adds 4")
+    expect(rail.step(-1, quarter, ungated, 12).duty == 1000 and rail.average == 1024000 + 3, "four below takes 1 off")
+
+    # With the reset PWM_TIMING (MIN_ON 16, SKIP 4) at P 600, duty 1747 gives t = 255 and a width
+    # of 15, which holds A when it lies below it, and 1748 gives t = 256 and a width of 16. The
+    # b0 of 1.0 alone makes the duty e << 2 at N = 12 (e' << 8 is e << 16).
+    def average_after(start, duty, cfg=CompConfig()):
+        rail = CompensatorRail()
+        rail.average = start
+        rail.step(duty >> 2, [1 << 20] + [0] * 6, cfg, 12)
+        return rail.average
+
+    held = 3000 << 10
+    expect(average_after(held, 1000) == held, "a narrow lower duty holds A")
+    expect(average_after(held, 1744) == held, "width 15 holds A")
+    expect(average_after(held, 1748) == held - 5008, "width 16 lowers A, (1789952 - 3072000) >>> 8")
+    expect(average_after(held, 2000) == held - 4000, "a wide lower duty lowers A")
+    expect(average_after(512000, 1000) == 514000, "a narrow higher duty raises A")
+    expect(average_after(1000 << 10, 1000) == 1000 << 10, "a duty equal to A is not above it")
+    expect(average_after(1023999, 1000) == 1023999, "one above A by less than 256 adds 0")
+    expect(average_after(held, 1000, CompConfig(period=1500)) == held - 8000,
+           "the same duty at P 1500 is 22 counts wide and lowers A")
+    expect(average_after(held, 2000, CompConfig(min_on=2, skip=20)) == held,
+           "SKIP above MIN_ON holds A at width 18")
+    expect(average_after(held, 2400, CompConfig(min_on=2, skip=20)) == held - 2400,
+           "width 21 lowers A with SKIP 20")
+    expect(average_after(held, 0, CompConfig(min_on=0, skip=0)) == held - 12000, "MIN_ON and SKIP 0 take duty 0")
+
+    # A light-load stretch on one phase at duty 1008 (21 codes scaled by 12) keeps the level of the
+    # load before it for a fast add to twelve phases. Without the hold A would fall to about 2050.
+    for cfg, low, high in ((CompConfig(), 4369 << 14, 4369 << 14), (ungated, 2000 << 14, 2100 << 14)):
+        rail = CompensatorRail()
+        rail.average = 4369 << 10
+        rail.last_count = 1
+        duties = {rail.step(21, [1 << 20] + [0] * 6, cfg, 1).duty for _ in range(300)}
+        result = rail.step(0, [1 << 20] + [0] * 6, cfg, 12)
+        expect(duties == {1008} and result.changed and low <= result.level <= high,
+               f"fast add after light load rescales about {result.level >> 14}, MIN_ON {cfg.min_on}")
 
 
 def test_level():
@@ -980,11 +1071,12 @@ def test_recursion():
 
 
 def test_rule_rail():
-    # Random limits, counts, soft-start flags, boost, T - D and VIN_GAIN against the rule written
-    # out above, with a few errors large enough to saturate e' or f
+    # Random limits, counts, soft-start flags, T against the committed target, boost, T - D,
+    # VIN_GAIN, P, MIN_ON and SKIP against the rule written out above, with a few errors large
+    # enough to saturate e' or f
     generator = random.Random(7)
     mismatches = 0
-    frozen = changed = from_target = 0
+    frozen = changed = from_target = clamped = soft_frozen = held = 0
     for run in range(40):
         start = generator.choice((None, 0, 2000, 4369, 12000))
         model = CompensatorRail()
@@ -1002,24 +1094,33 @@ def test_rule_rail():
             if generator.random() < 0.05:
                 dmin, dmax = dmax, dmin
             cfg = CompConfig(dmin=dmin, dmax=dmax, boost_enable=generator.random() < 0.3, boost_threshold=40,
-                             boost_shift=2, period=600)
+                             boost_shift=2, period=generator.choice((300, 600, 1500)),
+                             vtarget=generator.randint(1400, 1800), min_on=generator.choice((0, 8, 16, 40)),
+                             skip=generator.choice((0, 4, 24)))
             error = round(generator.gauss(0, 150))
             if generator.random() < 0.03:
                 error = generator.randint(-40000, 40000)
+            target = generator.randint(1300, 1900)
             setpoint = generator.randint(-200, 4095)
-            soft = number < 5
-            result = model.step(error, COEFS, cfg, count, soft, setpoint, vin_gain)
-            expected = rule.step(error, COEFS, cfg, count, soft, setpoint, vin_gain)
+            soft = number < 5 or 30 <= number < 36
+            average = model.average
+            result = model.step(error, COEFS, cfg, count, soft, setpoint, vin_gain, target)
+            expected = rule.step(error, COEFS, cfg, count, soft, setpoint, vin_gain, target)
             if (result.output_error, result.output, result.duty) != expected or \
                     list(result.next_errors) != rule.errors or list(result.next_outputs) != rule.outputs or \
                     model.average != rule.average:
                 mismatches += 1
             frozen += result.frozen
+            soft_frozen += soft and result.frozen
+            clamped += soft and target > cfg.vtarget and not cfg.dmin << 14 <= result.output <= cfg.dmax << 14
+            held += model.average == average and result.duty << 10 != average
             changed += result.changed
             from_target += result.changed and 6711 <= vin_gain <= 29826
     expect(mismatches == 0, f"model against the rule, {mismatches} mismatches")
     expect(frozen > 50 and changed > 100 and 30 < from_target < changed - 30,
            f"random runs freeze ({frozen}) and rescale ({changed}, {from_target} about T - D)")
+    expect(soft_frozen > 10 and clamped > 10 and held > 100,
+           f"soft starts freeze ({soft_frozen}) and clamp ({clamped}), narrow duties hold A ({held})")
 
 
 def test_rescale_states():
@@ -1050,12 +1151,13 @@ def test_rescale_states():
     expect(replay(4785, 6711, 500).failed == 1, "a rescale about A with VIN_GAIN legal is found")
     expect(replay(4785, 6710, 500).failed == 0, "VIN_GAIN 6710 rescales about A")
 
-    # The soft-start flag of the sample decides between the clamp and the freeze
-    def flagged(soft, duty):
+    # The soft-start flag and T against the committed target decide between the clamp and the
+    # freeze. T is 4000 for the first sample.
+    def flagged(soft, duty, vtarget=0):
         model = TraceModel(1, 4)
         rail = model.rails[0]
         rail.coef[0] = INTEGRATOR
-        cfg = CompConfig(dmin=0x0800, dmax=0x2000, period=600)
+        cfg = CompConfig(dmin=0x0800, dmax=0x2000, period=600, vtarget=vtarget)
         for number, error in enumerate((3000, 0)):
             at = 100 * (number + 1)
             rail.pending.append(Sample(at, at + 4, at + 4, 1000, 1000 + error, [0], [12], [0], cfg, at + 19,
@@ -1066,6 +1168,9 @@ def test_rescale_states():
 
     expect(flagged(True, 0x2000) == 0 and flagged(False, 0x2000) == 1, "a clamped soft-start output holds DMAX")
     expect(flagged(False, 0x0800) == 0, "a frozen run output leaves the history at 0")
+    expect(flagged(True, 0x2000, 3999) == 0, "T one above the committed target clamps")
+    expect(flagged(True, 0x0800, 4000) == 0 and flagged(True, 0x2000, 4000) == 1,
+           "T at the committed target freezes in soft start")
 
     # copy and key carry every part of the state
     rail = CompensatorRail()
