@@ -30,6 +30,8 @@ CHECK_ONTIME = 10
 CHECK_SWAP = 11
 DRIVE = 12
 FEEDFORWARD = 13
+VTARGET = 14
+PWM_TIMING = 15
 
 RAIL_OFF = 0
 RAIL_SOFT_START = 1
@@ -113,6 +115,16 @@ class RailPlan:
         self.vin_gain = vin_gain
         self.add(cycle, FEEDFORWARD, vin_gain)
 
+    def set_vtarget(self, cycle, vtarget):
+        """Committed target, which the testbench holds at 0 until told otherwise."""
+        self.add(cycle, VTARGET, vtarget)
+        self.add(cycle, COMMIT)
+
+    def set_timing(self, cycle, min_on, skip):
+        """MIN_ON and SKIP, 16 and 4 in the testbench until told otherwise."""
+        self.add(cycle, PWM_TIMING, min_on, skip)
+        self.add(cycle, COMMIT)
+
     def write_bank(self, cycle, bank, values):
         self.banks[bank] = list(values)
         for index, value in enumerate(values):
@@ -136,7 +148,7 @@ def expected_outputs(plan):
     Also counts the cases of the history rule that the outputs reach."""
     comp = CompensatorRail()
     cfg = {"period": 600, "dmin": 0, "dmax": 0x4000, "boost_en": 0, "thr": 0, "shift": 0,
-           "droop": 0, "bank": 0}
+           "droop": 0, "bank": 0, "vtarget": 0, "min_on": 16, "skip": 4}
     banks = [[0] * 7, [0] * 7]
     state = RAIL_OFF
     prot = PROT_NORMAL
@@ -159,7 +171,9 @@ def expected_outputs(plan):
     checks = []
     vin_gain = 0
     vin_gain_cycle = -100
+    setting_cycle = -100
     fresh = True
+    average = {"held": False}
 
     def compute(sample):
         nonlocal since_start, last_limits
@@ -168,11 +182,13 @@ def expected_outputs(plan):
             comp.preset(sample["preset"])
             since_start = 0
             last_limits = None
+            average["held"] = False
+        before = comp.average
         result = comp.step(sample["error"], banks[sample["bank"]], cfg, sample["count"], sample["soft_start"],
-                           sample["setpoint"], sample["vin_gain"])
-        count_cases(seen, result, sample, since_start, last_limits)
+                           sample["setpoint"], sample["vin_gain"], sample["target"])
+        count_cases(seen, result, sample, since_start, last_limits, before, comp.average, average)
         since_start += 1
-        last_limits = (cfg.dmin, cfg.dmax)
+        last_limits = (cfg.dmin, cfg.dmax, cfg.vtarget, cfg.min_on, cfg.skip)
         outputs.append((sample["cycle"], result.duty, result.ontime, trace_cycle(plan.rail, sample["start"])))
         return result.duty
 
@@ -202,8 +218,14 @@ def expected_outputs(plan):
                         (outputs and outputs[-1][3] > cycle - 3):
                     raise SystemExit(f"rail {plan.rail} duty trace next to the period commit at {cycle}")
                 checks.append((cycle + 3, CHECK_ONTIME, plan.rail, ontime_of(last_duty, period)))
-            cfg = dict(period=period, dmin=dmin, dmax=dmax, boost_en=boost_en, thr=thr, shift=shift,
+            cfg = dict(cfg, period=period, dmin=dmin, dmax=dmax, boost_en=boost_en, thr=thr, shift=shift,
                        droop=droop_reg, bank=bank)
+        elif kind == VTARGET:
+            cfg = dict(cfg, vtarget=values[0])
+            setting_cycle = cycle
+        elif kind == PWM_TIMING:
+            cfg = dict(cfg, min_on=values[0], skip=values[1])
+            setting_cycle = cycle
         elif kind == COEF:
             bank, index, value = values
             banks[bank][index] = value - (1 << 24) if value >> 23 else value
@@ -260,8 +282,9 @@ def expected_outputs(plan):
             used_droop = droop if cycle - droop_cycle >= 4 else droop_old
             error = sat(target - used_droop - values[0], 16)
             errors.append((cycle, error))
-            if cycle == vin_gain_cycle:
-                raise SystemExit(f"rail {plan.rail} VIN_GAIN written in the cycle of the sample at {cycle}")
+            if cycle in (vin_gain_cycle, setting_cycle):
+                raise SystemExit(f"rail {plan.rail} VIN_GAIN, VTARGET or PWM_TIMING written in the cycle of the "
+                                 f"sample at {cycle}")
             preset = None
             if fresh:
                 preset = preset_of(values[0], vin_gain, cfg["dmin"], cfg["dmax"])
@@ -285,10 +308,10 @@ def expected_outputs(plan):
                 raise SystemExit(f"rail {plan.rail} first sample of a soft start held at {cycle}")
             sample = {"cycle": cycle, "start": start, "error": error, "held": held, "replaced": False,
                       "bank": next_bank, "count": plan.drive_at(cycle), "preset": preset,
-                      "soft_start": state == RAIL_SOFT_START, "setpoint": target - used_droop,
+                      "soft_start": state == RAIL_SOFT_START, "setpoint": target - used_droop, "target": target,
                       "vin_gain": vin_gain, "vin_gain_moved": False,
                       "cfg": CompConfig(cfg["dmin"], cfg["dmax"], cfg["boost_en"], cfg["thr"], cfg["shift"],
-                                        cfg["period"])}
+                                        cfg["period"], cfg["vtarget"], cfg["min_on"], cfg["skip"])}
             queue.append(sample)
             next_bank = cfg["bank"]
             if any(abs(start - s) <= 4 for s in swaps):
@@ -303,15 +326,22 @@ def expected_outputs(plan):
     return outputs, errors, overrun, checks, seen
 
 
-# Cases of the history rule that every run must reach
+# Cases of the history rule and the duty average that every run must reach
 RULE_CASES = ("rescale", "rescale on output 1 of a soft start", "rescale on output 2 of a soft start",
               "rescale about T - D", "rescale about T - D below 0", "rescale about the average",
-              "rescale with VIN_GAIN moved while held", "frozen at DMIN", "frozen at DMAX", "frozen with a rescale",
-              "crossed limits", "soft-start clamp", "history below DMIN in run", "history above DMAX in run",
-              "limits changed since the output before", "e' with a fraction of a code")
+              "rescale about an average held by narrow duties", "rescale with VIN_GAIN moved while held",
+              "frozen at DMIN", "frozen at DMAX", "frozen with a rescale", "crossed limits",
+              "soft-start clamp with T above VTARGET", "soft-start freeze at DMIN", "soft-start freeze at DMAX",
+              "soft-start freeze with T at VTARGET", "history below DMIN in soft start",
+              "history above DMAX in soft start", "history below DMIN in run", "history above DMAX in run",
+              "limits changed since the output before", "VTARGET changed since the output before",
+              "PWM_TIMING changed since the output before", "average raised by a narrow duty",
+              "average lowered by a wide duty", "average held by a narrow duty", "average held below SKIP only",
+              "average held at a width of MIN_ON - 1", "average lowered at a width of MIN_ON",
+              "e' with a fraction of a code")
 
 
-def count_cases(seen, result, sample, since_start, last_limits):
+def count_cases(seen, result, sample, since_start, last_limits, before, after, average):
     cfg = sample["cfg"]
     soft_start = sample["soft_start"]
     low = cfg.dmin << DUTY_SHIFT
@@ -322,6 +352,7 @@ def count_cases(seen, result, sample, since_start, last_limits):
             seen[f"rescale on output {since_start} of a soft start"] += 1
         if not VIN_GAIN_MIN <= sample["vin_gain"] <= VIN_GAIN_MAX:
             seen["rescale about the average"] += 1
+            seen["rescale about an average held by narrow duties"] += average["held"]
         elif sample["setpoint"] < 0:
             seen["rescale about T - D below 0"] += 1
         else:
@@ -332,14 +363,34 @@ def count_cases(seen, result, sample, since_start, last_limits):
         seen["frozen with a rescale"] += result.changed
     if cfg.dmin > cfg.dmax:
         seen["crossed limits"] += 1
-    elif soft_start and not low <= result.output <= high:
-        seen["soft-start clamp"] += 1
-    elif not soft_start and not result.frozen:
-        seen["history below DMIN in run"] += result.history < low
-        seen["history above DMAX in run"] += result.history > high
-    if last_limits is not None and last_limits != (cfg.dmin, cfg.dmax):
-        seen["limits changed since the output before"] += 1
+    elif soft_start and sample["target"] > cfg.vtarget:
+        seen["soft-start clamp with T above VTARGET"] += not low <= result.output <= high
+    elif soft_start and result.frozen:
+        seen["soft-start freeze at DMIN" if result.output < low else "soft-start freeze at DMAX"] += 1
+        seen["soft-start freeze with T at VTARGET"] += sample["target"] == cfg.vtarget
+    elif not result.frozen:
+        where = "soft start" if soft_start else "run"
+        seen[f"history below DMIN in {where}"] += result.history < low
+        seen[f"history above DMAX in {where}"] += result.history > high
+    if last_limits is not None:
+        seen["limits changed since the output before"] += last_limits[:2] != (cfg.dmin, cfg.dmax)
+        seen["VTARGET changed since the output before"] += soft_start and last_limits[2] != cfg.vtarget
+        seen["PWM_TIMING changed since the output before"] += last_limits[3:] != (cfg.min_on, cfg.skip)
     seen["e' with a fraction of a code"] += result.normalized % 256 != 0
+
+    # Duty average, which only a rescale without a legal VIN_GAIN shows
+    width = result.ontime >> 4
+    narrow = width < cfg.min_on or width < cfg.skip
+    if result.duty << 10 > before:
+        seen["average raised by a narrow duty"] += narrow
+    elif narrow and result.duty << 10 < before:
+        seen["average held by a narrow duty"] += 1
+        seen["average held below SKIP only"] += width >= cfg.min_on
+        seen["average held at a width of MIN_ON - 1"] += width == cfg.min_on - 1 and cfg.skip < cfg.min_on
+        average["held"] = True
+    elif after != before:
+        seen["average lowered by a wide duty"] += 1
+        seen["average lowered at a width of MIN_ON"] += width == cfg.min_on and cfg.skip < cfg.min_on
 
 
 def main():
@@ -417,6 +468,8 @@ def rail_zero(bank0, bank1, garbage, load_step, windup, bank_s6):
     history_rule(plan, plan.last_cycle + 100)
     feedforward_moves(plan, plan.last_cycle + 100)
     every_ratio(plan, plan.last_cycle + 100)
+    soft_start_rule(plan, plan.last_cycle + 100)
+    average_rule(plan, plan.last_cycle + 100)
     return plan
 
 
@@ -426,6 +479,11 @@ def rail_one(bank0, bank1, garbage, release):
     plan.write_bank(8, 1, bank0)
     plan.set_cfg(9, period=700, droop=0, dmax=0x4000, boost_en=1, thr=40, shift=6)
     plan.drive_count(9, 3)
+
+    # Rail 1 has its own committed target above its ramp, so its soft start freezes, and MIN_ON and
+    # SKIP of 0, so every duty moves its average
+    plan.set_vtarget(10, 4095)
+    plan.set_timing(11, 0, 0)
     plan.set_state(31, RAIL_SOFT_START)
     for index in range(3):
         burst(plan, 400 + 2000 * index, 3890, 3900)
@@ -635,6 +693,122 @@ def history_rule(plan, cycle):
                 plan.set_cfg(at + (6 if when == "during" else -20), dmin=low, dmax=high)
             plan.sample(at, code - error, code)
         cycle = first + 50 * len(steps) + 50
+    plan.last_cycle = cycle
+
+
+# Soft starts against the committed target: VIN_GAIN, DMIN, DMAX, VTARGET, outputs in soft start,
+# and per sample the driving count, T, the sample and any limits or VTARGET committed 20 cycles
+# before its hand-over ("between") or 6 cycles after it ("during").
+SOFT_START_SCRIPTS = (
+    # A rising ramp that lags, then overtakes, with T reaching VTARGET and one above it
+    (11185, 0x0800, 0x2000, 1700, 16, ((2, 1000, 1000), (2, 1050, 1000), (2, 1100, 950), (2, 1150, 1000),
+                                       (2, 1200, 1150), (2, 1250, 1400), (2, 1300, 1450), (2, 1350, 1400),
+                                       (2, 1400, 1390, ("limits", "between", 0x0800, 0x0900)), (2, 1450, 1447),
+                                       (2, 1500, 1500, ("limits", "between", 0x0800, 0x2000)), (2, 1600, 1600),
+                                       (2, 1700, 1850), (2, 1700, 1700), (2, 1701, 1850), (2, 1701, 1701),
+                                       (2, 1700, 1700))),
+    # A ramp down from a pre-charge with the preset off, which clamps at DMIN, then T at VTARGET
+    (0, 0, 0x4000, 1200, 10, ((4, 1500, 1500), (4, 1460, 1500), (4, 1420, 1470), (4, 1380, 1420),
+                              (4, 1340, 1380), (4, 1300, 1330), (4, 1260, 1280), (4, 1220, 1240),
+                              (4, 1200, 1230), (4, 1200, 1205), (4, 1200, 1200), (4, 1200, 1200))),
+    # VTARGET moved across T during an update and between samples, with a change of Nd
+    (11185, 0x0800, 0x2000, 1700, 12, ((3, 1600, 1600), (3, 1600, 1750),
+                                       (3, 1600, 1750, ("vtarget", "during", 1500)), (3, 1600, 1750),
+                                       (3, 1600, 1600), (3, 1600, 1450),
+                                       (6, 1600, 1450, ("vtarget", "between", 1700)), (6, 1600, 1750),
+                                       (6, 1600, 1620), (6, 1600, 1600), (6, 1600, 1600), (6, 1600, 1600),
+                                       (6, 1600, 1600), (6, 1600, 1600))),
+)
+
+
+def commit_actions(plan, at, actions):
+    """Settings committed 20 cycles before the hand-over at a cycle or 6 cycles after it."""
+    for kind, when, *fields in actions:
+        cycle = at + (6 if when == "during" else -20)
+        if kind == "limits":
+            plan.set_cfg(cycle, dmin=fields[0], dmax=fields[1])
+        elif kind == "vtarget":
+            plan.set_vtarget(cycle, fields[0])
+        elif kind == "timing":
+            plan.set_timing(cycle, *fields)
+        else:
+            plan.set_feedforward(cycle, fields[0])
+
+
+def soft_start_rule(plan, cycle):
+    """Scripted soft starts, then a sample held while VTARGET moves."""
+    for vin_gain, dmin, dmax, vtarget, soft, steps in SOFT_START_SCRIPTS:
+        plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+        plan.set_cfg(cycle + 10, dmin=dmin, dmax=dmax)
+        plan.set_feedforward(cycle + 12, vin_gain)
+        plan.set_vtarget(cycle + 14, vtarget)
+        plan.drive_count(cycle + 20, steps[0][0])
+        plan.set_state(cycle + 30, RAIL_SOFT_START)
+        first = cycle + 40
+        for index, (count, target, value, *actions) in enumerate(steps):
+            at = first + 50 * index
+            if index and count != steps[index - 1][0]:
+                plan.drive_count(at - 7, count)
+            if index == soft:
+                plan.set_state(at - 25, RAIL_RUN)
+            commit_actions(plan, at, actions)
+            plan.sample(at, value, target)
+        cycle = first + 50 * len(steps) + 50
+
+    # The sample at +3 is held with VTARGET 1700 above its T, so it freezes below DMIN, and must
+    # not see the 1500 committed at +5
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    plan.set_cfg(cycle + 10, dmin=0x0800, dmax=0x2000)
+    plan.set_feedforward(cycle + 12, 11185)
+    plan.set_vtarget(cycle + 14, 1700)
+    plan.drive_count(cycle + 20, 2)
+    plan.set_state(cycle + 30, RAIL_SOFT_START)
+    at = cycle + 40
+    plan.sample(at, 1600, 1600)
+    plan.sample(at + 50, 1598, 1600)
+    plan.sample(at + 53, 1750, 1600)
+    plan.set_vtarget(at + 55, 1500)
+    for index in range(2, 6):
+        plan.sample(at + 50 * index, 1600 + (index % 2) * 5, 1600)
+    plan.last_cycle = at + 300
+
+
+# Duty average on an integrator (b0 and a1 of 1.0, so at Nd 12 the duty moves by 4 e), and per
+# sample the driving count, the error and any settings committed around it. VIN_GAIN is legal for
+# the preset only, so every rescale is about A.
+AVERAGE_SCRIPTS = (
+    # From 4369 on one phase down to 1009, where width 9 holds A, then a fast add to twelve
+    # phases. Widths 15 and 16 at 1745 and 1749, then SKIP 30 above MIN_ON 2 holds A at 2489,
+    # and from the sample after a commit during an update, MIN_ON 16 lowers it again.
+    (11185, ((1, 0, ("feedforward", "during", 0)), (1, -70), (1, 0), (1, 0), (1, 0), (12, 0), (12, 0),
+             (12, -586), (12, 0), (12, 1), (12, 0), (12, 185, ("timing", "between", 2, 30)), (12, 0), (12, 0),
+             (12, 0, ("timing", "during", 16, 4)), (12, 0), (12, 0), (12, 0), (6, 0), (6, 0), (6, 0))),
+    # The preset off, so A starts at 0 and every duty above it raises it, narrow or not
+    (0, ((12, 0), (12, 250), (12, 0), (12, 0), (12, 0), (12, 0), (4, 0), (4, 0), (4, 0))),
+)
+
+
+def average_rule(plan, cycle):
+    """Scripted soft starts on an integrator written to bank 1."""
+    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
+    plan.write_bank(cycle + 5, 1, [1 << 20, 0, 0, 0, 1 << 20, 0, 0])
+    for vin_gain, steps in AVERAGE_SCRIPTS:
+        plan.set_cfg(cycle + 10, dmin=0, dmax=0x4000, boost_en=0, thr=0, shift=0, droop=0, period=600, bank=1)
+        plan.set_feedforward(cycle + 12, vin_gain)
+        plan.set_timing(cycle + 14, 16, 4)
+        plan.drive_count(cycle + 20, steps[0][0])
+        plan.set_state(cycle + 30, RAIL_SOFT_START)
+        first = cycle + 40
+        for index, (count, error, *actions) in enumerate(steps):
+            at = first + 50 * index
+            if index and count != steps[index - 1][0]:
+                plan.drive_count(at - 7, count)
+            if index == 2:
+                plan.set_state(at - 25, RAIL_RUN)
+            commit_actions(plan, at, actions)
+            plan.sample(at, 1600 - error, 1600)
+        cycle = first + 50 * len(steps) + 50
+        plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
     plan.last_cycle = cycle
 
 

@@ -21,6 +21,8 @@ module nvr_comp_tb;
   localparam int EV_CHECK_SWAP = 11;
   localparam int EV_DRIVE = 12;
   localparam int EV_FEEDFORWARD = 13;
+  localparam int EV_VTARGET = 14;
+  localparam int EV_PWM_TIMING = 15;
   localparam int EV_END = 99;
 
   typedef struct {
@@ -229,6 +231,11 @@ module nvr_comp_tb;
       EV_TARGET: target[r] = VCODE_W'(item.value[0]);
       EV_DRIVE: drive_count[r] = COUNT_W'(item.value[0]);
       EV_FEEDFORWARD: rail_cfg[r].vin_gain = VIN_GAIN_W'(item.value[0]);
+      EV_VTARGET: rail_cfg[r].vtarget = VCODE_W'(item.value[0]);
+      EV_PWM_TIMING: begin
+        rail_cfg[r].min_on = item.value[0][7:0];
+        rail_cfg[r].skip_threshold = item.value[1][7:0];
+      end
       EV_BOUNDARY: boundary[r] = 1'b1;
       EV_CURRENT: begin
         rail_current_valid[r] = 1'b1;
