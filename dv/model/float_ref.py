@@ -12,8 +12,8 @@ from scipy import signal
 sys.dont_write_bytecode = True
 
 from case_file import read_case
-from nvr_model import (AVERAGE_FRAC, GAIN_ONE, MAX_PHASES, VIN_GAIN_FRAC, CompConfig, CompensatorRail, gain_of,
-                       legal_gain, preset_duty, ratio_of, sat)
+from nvr_model import (AVERAGE_FRAC, AVERAGE_SHIFT, GAIN_ONE, MAX_PHASES, STEADY_ERROR, VIN_GAIN_FRAC, CompConfig,
+                       CompensatorRail, clamps_soft_start, gain_of, legal_gain, preset_duty, ratio_of, sat)
 
 TOLERANCE = 2.0**-12
 ERROR_TOLERANCE = 0.5
@@ -32,25 +32,28 @@ Y_MIN = -2.0
 Y_MAX = 2.0 - Y_SCALE
 
 # Outputs of a preset start handed over in soft start, and how far below the recorded target a
-# ramp-down run commits its target so that those outputs keep the clamp
+# ramp-down run commits its target, so that its first sample lies above it
 SOFT_OUTPUTS = 50
 RAMP_DOWN = 100
+
+# The rail's valley flag V and how many samples each value lasts
+VALLEY = ((0, 60), (1, 140), (0, 200), (1, 50), (0, 90))
 
 # Driving counts and how many samples each lasts, so the gain changes up and down, with Nd 0 after 1
 CHANGING = ((1, 40), (4, 10), (12, 35), (2, 5), (2, 20), (6, 50), (0, 20), (1, 30), (3, 25), (8, 3), (5, 60))
 FLOOR = 0x0800
 
 
-def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, before=None, soft_start=False,
-               target=0):
+def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, before=None, clamp=False):
     """One sample of lfilter from the fixed-point state, with the same nonlinearities in floating point.
 
     The new error is scaled by G(N) / 4096 without rounding, the history holds the fixed-point
     normalized errors, and boost works on the raw error as in the design. At a change from the
     count before, the output takes the error at the old gain. The first output of a preset start
-    begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead. Returns y[n] as it enters the history,
-    before any rescale (1.0 is full duty), the other history where a freeze is decided within the
-    tolerance of a limit (else None), and the duty.
+    begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead, and clamp is set for the soft-start
+    samples of a ramp down with the preset off. Returns y[n] as it enters the history, before
+    any rescale (1.0 is full duty), the other history where a freeze is decided within the
+    tolerance of a limit (else None), the duty and whether the sample is steady.
     """
     b = np.array(coefs[:4], dtype=float) * COEF_SCALE * ERROR_SCALE
     a = np.concatenate(([1.0], -np.array(coefs[4:], dtype=float) * COEF_SCALE))
@@ -85,12 +88,11 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
         output_error = float(np.clip(error * gain_of(before) * ERROR_LSB / GAIN_ONE, ERROR_MIN, ERROR_MAX))
     u = min(max(partial + b[0] * output_error, Y_MIN), Y_MAX)
 
-    # History: crossed limits, the clamp of a soft start with T above the committed target, a
-    # freeze beyond a limit, or u as it is
+    # History: crossed limits, the clamp of a ramp down with the preset off, a freeze beyond a
+    # limit, or u as it is
     dmin = cfg.dmin * DUTY_SCALE
     dmax = cfg.dmax * DUTY_SCALE
     frozen = (u < dmin and output_error < 0) or (u > dmax and output_error > 0)
-    clamp = soft_start and target > cfg.vtarget
     if dmin > dmax:
         history = dmax
     elif clamp:
@@ -111,13 +113,14 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
     if cfg.boost_enable and abs(error) > cfg.boost_threshold:
         boost = np.sign(error) * (abs(error) - cfg.boost_threshold) * 2.0**cfg.boost_shift * DUTY_SCALE
     duty = min(max(min(max(u, dmin), dmax) + boost, dmin), dmax)
-    return history, other, duty
+    steady = abs(error) <= STEADY_ERROR and boost == 0
+    return history, other, duty, steady
 
 
 def float_rescale(errors, outputs, history, before, count, setpoint, vin_gain, average):
     """The history after y[n] has entered, scaled by r / 4096 at a change of gain about the no-load
-    duty of T - D, or about the duty average while VIN_GAIN is not legal. Takes the fixed-point
-    history from before the output and y[n], and returns the three outputs (1.0 is full duty) and
+    duty of T - D, or about the duty average (1.0 is full duty) while VIN_GAIN is not legal. Takes
+    the fixed-point history from before the output and y[n], and returns the three outputs and
     the two older errors (in LSB of e')."""
     outputs = np.array([history] + list(outputs[:2]), dtype=float) * Y_SCALE
     errors = np.array(errors[:2], dtype=float)
@@ -127,7 +130,7 @@ def float_rescale(errors, outputs, history, before, count, setpoint, vin_gain, a
     if legal_gain(vin_gain):
         level = max(setpoint, 0) * vin_gain * 2.0**-VIN_GAIN_FRAC * DUTY_SCALE
     else:
-        level = average * 2.0**-AVERAGE_FRAC * DUTY_SCALE
+        level = average
     return (np.clip(level + (outputs - level) * ratio, Y_MIN, Y_MAX),
             np.clip(errors * ratio, ERROR_MIN, ERROR_MAX))
 
@@ -136,11 +139,15 @@ def count_schedule(count, length):
     """Driving count of every sample, fixed or from the changing schedule."""
     if count != "changing":
         return [count] * length
-    counts = []
-    while len(counts) < length:
-        for value, run in CHANGING:
-            counts += [value] * run
-    return counts[:length]
+    return schedule(CHANGING, length)
+
+
+def schedule(runs, length):
+    values = []
+    while len(values) < length:
+        for value, run in runs:
+            values += [value] * run
+    return values[:length]
 
 
 def variant(values, kind):
@@ -154,8 +161,10 @@ def variant(values, kind):
 
 
 def replay(case, count=MAX_PHASES, gain=None, kind=""):
-    """Bit-exact duties and histories and the float reference over one recorded sequence, optionally
-    from a soft-start preset, on a changed coefficient set, with DMIN raised or as a ramp down."""
+    """Bit-exact duties, histories and duty averages and the float reference over one recorded
+    sequence, optionally from a soft-start preset (gain 0 for the preset off), on a changed
+    coefficient set, with DMIN raised or as a ramp down. The float reference keeps its own duty
+    average, which learns as the rule says from its own duties."""
     coef_sets = {bank: variant(values, kind) for bank, values in case.coefs.items()}
     regs = dict(case.regs)
     if kind == "floor":
@@ -169,6 +178,10 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
     comp = CompensatorRail()
     bank = regs["BANK"]
     counts = count_schedule(count, len(case.raw))
+    valleys = schedule(VALLEY, len(case.raw))
+    average = 0.0
+    learned = False
+    clamp = False
     fixed = []
     reference = []
     frozen = 0
@@ -191,30 +204,37 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
 
         start = None
         if gain is not None and number == 0:
-            comp.preset(preset_duty(raw, gain, cfg))
+            clamp = clamps_soft_start(raw, gain, cfg)
+            d0 = preset_duty(raw, gain, cfg)
+            comp.preset(d0, clamp)
             start = comp.preset_sum
+            average = d0 * DUTY_SCALE
         soft_start = gain is not None and number < SOFT_OUTPUTS
-        before = (list(comp.errors), list(comp.outputs), comp.last_count, comp.average)
-        history, other, duty = float_step(coefs, comp.errors, comp.outputs, error, cfg, counts[number], start,
-                                          before[2], soft_start, target)
-        result = comp.step(error, coefs, cfg, counts[number], soft_start, target, vin_gain, target)
+        before = (list(comp.errors), list(comp.outputs), comp.last_count)
+        history, other, duty, steady = float_step(coefs, comp.errors, comp.outputs, error, cfg, counts[number], start,
+                                                  before[2], soft_start and clamp)
+        result = comp.step(error, coefs, cfg, counts[number], soft_start, target, vin_gain, valleys[number])
         outputs, errors = float_rescale(before[0], before[1], result.history, before[2], counts[number], target,
-                                        vin_gain, before[3])
+                                        vin_gain, average)
+        if steady and (soft_start or valleys[number] or not learned):
+            average += (duty - average) * 2.0**-AVERAGE_SHIFT
+        learned |= steady and valleys[number] == 1 and not soft_start
         frozen += result.frozen
-        clamped += soft_start and target > cfg.vtarget and not cfg.dmin << 14 <= result.output <= cfg.dmax << 14
+        clamped += soft_start and clamp and not cfg.dmin << 14 <= result.output <= cfg.dmax << 14
         if other is not None:
             near += 1
             if abs(other - result.history * Y_SCALE) < abs(history - result.history * Y_SCALE):
                 history = other
                 either += 1
         fixed.append((result.duty * DUTY_SCALE, result.history * Y_SCALE, np.array(result.next_outputs) * Y_SCALE,
-                       np.array(result.next_errors[1:], dtype=float)))
-        reference.append((duty, history, outputs, errors))
+                       np.array(result.next_errors[1:], dtype=float), comp.average * 2.0**-AVERAGE_FRAC * DUTY_SCALE))
+        reference.append((duty, history, outputs, errors, average))
     return fixed, reference, frozen, clamped, near, either
 
 
 def deviations(fixed, reference):
-    """Largest deviation of the duty, y[n], the rescaled history outputs and errors, per output."""
+    """Largest deviation of the duty, y[n], the rescaled history outputs and errors and the duty
+    average, per output."""
     return np.array([[np.max(np.abs(np.subtract(mine, theirs))) for mine, theirs in zip(row, other)]
                      for row, other in zip(fixed, reference)])
 
@@ -234,19 +254,20 @@ def main():
         print("no recorded sequences found")
         failed = 1
     # Every sequence also runs from a preset at 12 V, on its own set, a leaky one, one with a3 = 0,
-    # with DMIN raised and as a ramp down. Duties and histories are both held to the bound.
+    # with DMIN raised and as a ramp down, and as a ramp down with the preset off. Duties,
+    # histories and duty averages are all held to the bound.
     starts = [(None, ""), (PRESET_GAIN, ""), (PRESET_GAIN, "leaky"), (PRESET_GAIN, "no a3"), (PRESET_GAIN, "floor"),
-              (PRESET_GAIN, "ramp down")]
+              (PRESET_GAIN, "ramp down"), (0, "ramp down")]
     below_total = 0
     frozen_total = 0
     clamped_total = 0
     near_total = 0
     either_total = 0
-    limits = np.array([TOLERANCE, TOLERANCE, TOLERANCE, ERROR_TOLERANCE])
+    limits = np.array([TOLERANCE, TOLERANCE, TOLERANCE, ERROR_TOLERANCE, TOLERANCE])
     for path in paths:
         case = read_case(path)
         for gain, kind in starts:
-            label = (", preset" if gain else "") + (f", {kind}" if kind else "")
+            label = {None: "", 0: ", preset off"}.get(gain, ", preset") + (f", {kind}" if kind else "")
             for count in counts:
                 fixed, reference, frozen, clamped, near, either = replay(case, count, gain, kind)
                 if not fixed:
@@ -255,7 +276,7 @@ def main():
                 deviation = deviations(fixed, reference)
                 worst = np.argmax(deviation, axis=0)
                 bad = np.count_nonzero(deviation > limits, axis=0)
-                passed += 4 * len(deviation) - int(bad.sum())
+                passed += 5 * len(deviation) - int(bad.sum())
                 failed += int(bad.sum())
                 dmin = (FLOOR if kind == "floor" else case.regs["DUTY_LIMIT"] & 0xFFFF) * DUTY_SCALE
                 below = sum(1 for row in fixed if row[1] < dmin)
@@ -269,8 +290,9 @@ def main():
                       f"limit ({either} the other way), "
                       f"largest deviation {deviation[:, 0].max() * 4096:.4f} x 2^-12 (duty, sample {worst[0]}), "
                       f"{deviation[:, 1].max() * 4096:.4f} x 2^-12 (history, sample {worst[1]}), "
-                      f"{deviation[:, 2].max() * 4096:.4f} x 2^-12 (rescaled outputs, sample {worst[2]}) and "
-                      f"{deviation[:, 3].max():.4f} LSB of e' (rescaled errors, sample {worst[3]}), "
+                      f"{deviation[:, 2].max() * 4096:.4f} x 2^-12 (rescaled outputs, sample {worst[2]}), "
+                      f"{deviation[:, 3].max():.4f} LSB of e' (rescaled errors, sample {worst[3]}) and "
+                      f"{deviation[:, 4].max() * 4096:.4f} x 2^-12 (duty average, sample {worst[4]}), "
                       f"{int(bad.sum())} outside")
     print(f"{below_total} histories below DMIN, {frozen_total} frozen outputs, {clamped_total} soft-start outputs "
           f"clamped, {near_total} freezes decided within the tolerance of a limit, {either_total} of them the other "

@@ -37,10 +37,12 @@ DROOP_SETTLE = 4
 GAIN_TABLE = (49152, 24576, 16384, 12288, 9830, 8192, 7022, 6144, 5461, 4915, 4468, 4096)
 GAIN_ONE = 4096
 
-# Duty average A, a duty times 1024 with a time constant of 256 outputs, and its level A << 4
+# Duty average A, a duty times 1024 with a time constant of 256 outputs, and its level A << 4.
+# Only a sample within 16 codes of the target and without boost is steady enough to update it.
 AVERAGE_FRAC = 10
 AVERAGE_SHIFT = 8
 LEVEL_SHIFT = 4
+STEADY_ERROR = 16
 
 # Current path
 ICODE_MAX = 1023
@@ -239,6 +241,12 @@ def preset_duty(value, field, cfg):
     return min(max((value * legal_gain(field)) >> VIN_GAIN_FRAC, cfg.dmin), cfg.dmax)
 
 
+def clamps_soft_start(value, field, cfg):
+    """A soft start with the preset off whose first sample lies above the committed target clamps
+    its history instead of freezing it, for every sample of that soft start."""
+    return not legal_gain(field) and value > cfg.vtarget
+
+
 def rescale_level(setpoint, field, average):
     """R = ((max(T - D, 0) * VIN_GAIN) >> 12) << 14, or A << 4 while VIN_GAIN is not legal."""
     if legal_gain(field):
@@ -265,16 +273,11 @@ class CompConfig:
     boost_shift: int = 0
     period: int = 600
     vtarget: int = 0
-    min_on: int = 16
-    skip: int = 4
 
     @classmethod
     def from_regs(cls, regs):
         limit = regs["DUTY_LIMIT"]
         boost = regs["BOOST"]
-
-        # Recorded sequences carry no PWM_TIMING and take its reset value
-        timing = regs.get("PWM_TIMING", RAIL_REGS[0x28][3])
         return cls(
             dmin=limit & 0xFFFF,
             dmax=(limit >> 16) & 0xFFFF,
@@ -283,15 +286,13 @@ class CompConfig:
             boost_shift=(boost >> 16) & 0xF,
             period=regs["PERIOD"],
             vtarget=regs.get("VTARGET", 0) & 0xFFF,
-            min_on=timing & 0xFF,
-            skip=(timing >> 24) & 0xFF,
         )
 
 
 @dataclass
 class CompResult:
-    """One output. history is y[n] as it enters, before a rescale, and next_errors and
-    next_outputs are the history that the next output reads."""
+    """One output. history is y[n] as it enters, before a rescale, next_errors and next_outputs
+    are the history that the next output reads, and learning says whether the duty moved A."""
 
     error: int
     normalized: int
@@ -308,6 +309,7 @@ class CompResult:
     level: int = 0
     next_errors: tuple = ()
     next_outputs: tuple = ()
+    learning: bool = False
 
 
 class CompensatorRail:
@@ -322,6 +324,8 @@ class CompensatorRail:
         self.preset_sum = None
         self.last_count = None
         self.average = 0
+        self.learned = False
+        self.clamp = False
 
     def copy(self):
         other = CompensatorRail()
@@ -330,20 +334,26 @@ class CompensatorRail:
         other.preset_sum = self.preset_sum
         other.last_count = self.last_count
         other.average = self.average
+        other.learned = self.learned
+        other.clamp = self.clamp
         return other
 
     def key(self):
         """Everything that decides later outputs, for telling candidate states apart."""
-        return (tuple(self.errors), tuple(self.outputs), self.preset_sum, self.last_count, self.average)
+        return (tuple(self.errors), tuple(self.outputs), self.preset_sum, self.last_count, self.average,
+                self.learned, self.clamp)
 
-    def preset(self, duty):
+    def preset(self, duty, clamp=False):
         """Soft-start preset: the next output's partial sum is Y0 itself, every y of the history
-        is Y0 with the errors at 0, and the duty average starts at d0."""
+        is Y0 with the errors at 0, and the duty average starts at d0. clamp is the history rule
+        of this soft start's samples, chosen from its first sample (clamps_soft_start)."""
         start = duty << DUTY_SHIFT
         self.errors = [0, 0, 0]
         self.outputs = [start, start, start]
         self.preset_sum = start
         self.average = duty << AVERAGE_FRAC
+        self.learned = False
+        self.clamp = clamp
 
     def partial(self, coefs):
         b0, b1, b2, b3, a1, a2, a3 = coefs
@@ -361,9 +371,9 @@ class CompensatorRail:
             total = sat(total + round20(coef * operand), 32)
         return total
 
-    def step(self, error, coefs, cfg, count=MAX_PHASES, soft_start=False, setpoint=0, vin_gain=0, target=0):
+    def step(self, error, coefs, cfg, count=MAX_PHASES, soft_start=False, setpoint=0, vin_gain=0, valley=0):
         """Run one sample with the seven coefficients of its output and what was latched with it:
-        the driving count, whether it was handed over in soft start, T - D, VIN_GAIN and T."""
+        the driving count, whether it was handed over in soft start, T - D, VIN_GAIN and V."""
         error = sat(error, 16)
         count = min(max(count, 1), MAX_PHASES)
         scaled = normalize(error, count)
@@ -386,7 +396,7 @@ class CompensatorRail:
         frozen = False
         if cfg.dmin > cfg.dmax:
             history = ceiling
-        elif soft_start and target > cfg.vtarget:
+        elif soft_start and self.clamp:
             history = min(max(output, floor), ceiling)
         elif (output < floor and output_error < 0) or (output > ceiling and output_error > 0):
             frozen = True
@@ -412,14 +422,17 @@ class CompensatorRail:
             self.errors[1:] = [rescale_error(value, ratio) for value in self.errors[1:]]
             self.outputs = [rescale_output(value, level, ratio) for value in self.outputs]
 
-        # A duty whose pulse the modulators widen to MIN_ON or skip may only raise the average
-        ontime = ontime_of(duty, cfg.period)
-        width = ontime >> 4
-        if duty << AVERAGE_FRAC > self.average or (width >= cfg.min_on and width >= cfg.skip):
+        # Once a steady run sample with V set has been traced, a run sample needs V to move A
+        steady = abs(error) <= STEADY_ERROR and boost == 0
+        learning = steady and (soft_start or valley or not self.learned)
+        if learning:
             self.average += ((duty << AVERAGE_FRAC) - self.average) >> AVERAGE_SHIFT
+        if steady and valley and not soft_start:
+            self.learned = True
         self.last_count = count
-        return CompResult(error, scaled, output_error, partial, output, history, boost, duty, ontime, changed,
-                          frozen, ratio, level, tuple(self.errors), tuple(self.outputs))
+        return CompResult(error, scaled, output_error, partial, output, history, boost, duty,
+                          ontime_of(duty, cfg.period), changed, frozen, ratio, level, tuple(self.errors),
+                          tuple(self.outputs), learning)
 
 
 def slew_step(target, committed, rate, steps=1):
@@ -474,6 +487,7 @@ class Sample:
     optional: bool = False
     ends_swap: bool = False
     soft_start: bool = False
+    valley_flags: list = field(default_factory=lambda: [0])
 
 
 class Timeline:
@@ -551,6 +565,7 @@ class PhaseTrack:
         self.waiting = []
         self.valleys = {}
         self.average = Timeline(0)
+        self.flag = Timeline(0)
         self.skip_open = False
         self.skip_end = -NEVER
         self.run = None
@@ -602,6 +617,10 @@ class RailModel:
         self.predicted_commits = []
         self.comps = [CompensatorRail()]
         self.droop = Timeline(0)
+        self.valley_flag = Timeline(0)
+
+        # V of every boundary that the compensator can use, as (boundary, low, high)
+        self.valley_log = []
         self.next_banks = [0]
         self.free_at = -1000
         self.held = None
@@ -1358,6 +1377,7 @@ class TraceModel:
             rail.soft_start_from = cycle
             rail.comps = [CompensatorRail()]
             rail.droop.clear(0)
+            rail.valley_flag.clear(0)
             rail.next_banks = [rail.bank_at(cycle)]
             rail.free_at = cycle
             rail.slew = None
@@ -1464,6 +1484,8 @@ class TraceModel:
         droops = list(range(low, high + 1)) if high - low < 16 else [low, high]
         low, high = rail.driving.at(cycle)
         counts = list(range(max(low, 1), max(high, 1) + 1))
+        low, high = rail.valley_flag.at(cycle)
+        valley_flags = list(range(low, high + 1))
 
         # Hold rule
         start = cycle
@@ -1481,7 +1503,7 @@ class TraceModel:
 
         sample = Sample(strobe, cycle, start, value, target, droops, counts, rail.next_banks,
                         rail.cfg_at(cycle), traced_at, rail.commits_before(cycle)["FEEDFORWARD"] & 0xFFFF, first,
-                        soft_start=rail.state == RAIL_SOFT_START)
+                        soft_start=rail.state == RAIL_SOFT_START, valley_flags=valley_flags)
         rail.held = sample if start > cycle else None
         rail.pending.append(sample)
         rail.next_banks = [rail.bank_at(start)]
@@ -1580,17 +1602,18 @@ class TraceModel:
         # held at a clamp often fits several of them, so we keep every state that fits and let
         # later duties decide.
         candidates = []
+        choices = [(bank, droop, count, valley) for bank in sample.banks for droop in sample.droops
+                   for count in sample.counts for valley in sample.valley_flags]
         for comp in rail.comps:
-            for bank in sample.banks:
-                for droop in sample.droops:
-                    for count in sample.counts:
-                        error = sat(sample.target - droop - sample.value, 16)
-                        trial = comp.copy()
-                        if sample.first:
-                            trial.preset(preset_duty(sample.value, sample.vin_gain, sample.config))
-                        result = trial.step(error, rail.coef[bank], sample.config, count, sample.soft_start,
-                                            sample.target - droop, sample.vin_gain, sample.target)
-                        candidates.append((result, trial))
+            for bank, droop, count, valley in choices:
+                error = sat(sample.target - droop - sample.value, 16)
+                trial = comp.copy()
+                if sample.first:
+                    trial.preset(preset_duty(sample.value, sample.vin_gain, sample.config),
+                                 clamps_soft_start(sample.value, sample.vin_gain, sample.config))
+                result = trial.step(error, rail.coef[bank], sample.config, count, sample.soft_start,
+                                    sample.target - droop, sample.vin_gain, valley)
+                candidates.append((result, trial))
         match = [c for c in candidates if c[0].duty == value]
         if match:
             result = match[0][0]
@@ -1600,7 +1623,8 @@ class TraceModel:
             match = candidates[:1]
             check.ok(False, f"D @{cycle} rail {index}: duty {value}, expected {result.duty} "
                      f"(sample {sample.value} at {sample.entry}, T {sample.target}, D {sample.droops}, "
-                     f"N {sample.counts}, e {result.error}, f {result.output_error}, bank {sample.banks}, "
+                     f"N {sample.counts}, V {sample.valley_flags}, e {result.error}, f {result.output_error}, "
+                     f"bank {sample.banks}, "
                      f"u {result.output}{', soft start' if sample.soft_start else ''})")
         states = {}
         for _, state in match:
@@ -1626,9 +1650,11 @@ class TraceModel:
         if rail.commit_request is not None and rail.commit_request < cycle:
             self.later(cycle, self.boundary_commit, index, order=9)
 
-        # Sum of the latest averages of the active and shedding phases
+        # Sum of the latest averages of the active and shedding phases, and their valley flags
         period = rail.active["PERIOD"]
         low = high = 0
+        flags = []
+        maybe = []
         for phase in self.rail_phases(index):
             track = self.phases[phase]
             self.widen_for_skips(phase, cycle, period)
@@ -1641,7 +1667,17 @@ class TraceModel:
             elif track.enable and not self.isolated[phase]:
                 low += average_low
                 high += average_high
-        self.later(cycle + RAIL_CURRENT_DELAY, self.rail_current_ready, index, cycle, low, high)
+
+            # Only active and shedding phases count for V. A waking phase can stay in the sum
+            # above because its average is 0, but its cleared flag must not clear V.
+            moved = rail.members.changed.get(phase)
+            driving = rail.members.get(phase) in ("active", "shedding")
+            if changing or (moved is not None and abs(moved - cycle) <= 2):
+                maybe.append(track.flag.at(cycle))
+            elif driving and track.enable and not self.isolated[phase]:
+                flags.append(track.flag.at(cycle))
+        valley = self.rail_valley(flags, maybe)
+        self.later(cycle + RAIL_CURRENT_DELAY, self.rail_current_ready, index, cycle, low, high, valley)
 
     def boundary_commit(self, cycle, index):
         """A pending commit moves at the boundary, seen from the next cycle (Commit)."""
@@ -1738,6 +1774,7 @@ class TraceModel:
                 return False
             values = [current_average(code, code, zero, gain) for code in codes]
             track.average.set(end + AVERAGE_EARLIEST, end + AVERAGE_LATEST + 1, min(values), max(values))
+            track.flag.set(end + AVERAGE_EARLIEST, end + AVERAGE_LATEST + 1, 0)
             track.skip_end = end
             track.skip_open = True
         return True
@@ -1766,9 +1803,22 @@ class TraceModel:
                 high = max(high, value)
         if (low, high) != track.average.last() or not track.skip_open:
             track.average.set(since, NEVER, low, high)
+
+        # A skipped period clears the flag and a clipped one keeps it
+        flag = track.flag.last()
+        if flag[0] or not track.skip_open:
+            track.flag.set(since, NEVER, 0, flag[1])
         track.skip_open = True
 
-    def rail_current_ready(self, cycle, index, boundary, low, high):
+    @staticmethod
+    def rail_valley(flags, maybe):
+        """Range of V from the flag ranges of the phases that contribute and of those that may:
+        1 needs at least one contributing phase and a set flag on each of them."""
+        can_set = all(high == 1 for _, high in flags) and any(high == 1 for _, high in flags + maybe)
+        can_clear = not flags or any(low == 0 for low, _ in flags + maybe)
+        return (0 if can_clear else 1, 1 if can_set else 0)
+
+    def rail_current_ready(self, cycle, index, boundary, low, high, valley=(0, 0)):
         rail = self.rails[index]
         traced = rail.traced_current.pop(cycle, None)
         if rail.state == RAIL_OFF or cycle > self.trace_end:
@@ -1783,11 +1833,13 @@ class TraceModel:
             self.check.ok(low <= traced <= high, f"I @{cycle} rail {index}: rail current {traced}, expected "
                           f"{low}..{high} from the boundary at {boundary}")
 
-        # A soft start keeps D at 0 until the current of a boundary after its first cycle
+        # A soft start keeps D and V at 0 until the current of a boundary after its first cycle
         r_ll = rail.active["DROOP"]
         if rail.soft_start_from is None or boundary > rail.soft_start_from:
             rail.droop.set(cycle + DROOP_SETTLE, cycle + DROOP_SETTLE, droop_codes(r_ll, low),
                            droop_codes(r_ll, high))
+            rail.valley_flag.set(cycle + DROOP_SETTLE, cycle + DROOP_SETTLE, *valley)
+            rail.valley_log.append((boundary,) + tuple(valley))
 
         # Telemetry average, bounded from both ends because it is monotonic in its inputs
         shift = rail.direct["TELEM_CFG"] & 0xF
@@ -2101,6 +2153,8 @@ class TraceModel:
             if not clipped:
                 value = current_average(valley_code, code, zero, gain)
                 track.average.set(cycle + AVERAGE_EARLIEST, cycle + AVERAGE_LATEST, value)
+                flag = int(4 * (valley_code - zero) > code - valley_code)
+                track.flag.set(cycle + AVERAGE_EARLIEST, cycle + AVERAGE_LATEST, flag)
             track.skip_open = False
             track.periods.append((cycle, clipped, track.average.last()[0]))
 
@@ -2169,6 +2223,7 @@ class TraceModel:
             track.enable_rise = cycle
             self.timeout_floor = min(self.timeout_floor, cycle - ENABLE_LAG + self.iadc_timeout())
             track.average.clear(0)
+            track.flag.clear(0)
             track.skip_open = False
             track.run = None
             track.periods.clear()

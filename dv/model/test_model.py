@@ -8,8 +8,8 @@ from fractions import Fraction
 
 sys.dont_write_bytecode = True
 
-from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, Sample, TraceModel, normalize, ontime_of,
-                       preset_duty, round20, sat, trim_voltage)
+from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, Sample, TraceModel, clamps_soft_start, normalize,
+                       ontime_of, preset_duty, round20, sat, trim_voltage)
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -56,15 +56,16 @@ def test_first_output():
 
 
 def test_clamps_and_boost():
-    # Soft start with T at 1700 above the committed 1600, a ramp down that keeps the clamp
+    # A first sample of 1700 above the committed 1600 with the preset off, a ramp down that clamps
     coefs = [1 << 22, 0, 0, 0, 1 << 20, 0, 0]
     cfg = CompConfig(dmin=0x0400, dmax=0x2000, period=600, vtarget=1600)
     rail = CompensatorRail()
+    rail.preset(preset_duty(1700, 0, cfg), clamps_soft_start(1700, 0, cfg))
     for _ in range(20):
-        result = rail.step(4000, coefs, cfg, soft_start=True, target=1700)
+        result = rail.step(4000, coefs, cfg, soft_start=True)
     expect(result.history == 0x2000 << 14, "ramp-down history held at DMAX")
     expect(result.duty == 0x2000, "duty at DMAX")
-    result = rail.step(-4000, coefs, cfg, soft_start=True, target=1700)
+    result = rail.step(-4000, coefs, cfg, soft_start=True)
     expect(result.history == 0x0400 << 14, "history leaves the clamp at once")
     for _ in range(20):
         result = rail.step(4000, coefs, cfg)
@@ -136,8 +137,9 @@ def synthetic_trace(corrupt=None, gain=0, expected_gain=None):
         lines.append(f"V {strobe} 0 {raw}")
         lines.append(f"E {strobe + 4} 0 {raw} {target}")
         if number == 0:
-            rail.preset(preset_duty(raw, gain if expected_gain is None else expected_gain, cfg))
-        result = rail.step(target - raw, COEFS, cfg, 4, number == 0, target=target)
+            field = gain if expected_gain is None else expected_gain
+            rail.preset(preset_duty(raw, field, cfg), clamps_soft_start(raw, field, cfg))
+        result = rail.step(target - raw, COEFS, cfg, 4, number == 0)
         duty = result.duty
         if number == corrupt:
             duty ^= 1
@@ -243,21 +245,20 @@ def test_preset():
         print(f"FAIL preset replay: {message}")
     expect(check.failed == 0, "preset trace passes")
 
-    # Every sample carries VIN_GAIN for the rescale, not only the first, and the committed target
-    # and PWM_TIMING fields
+    # Every sample carries VIN_GAIN for the rescale, not only the first, and the committed target.
+    # No current sample is traced, so V is 0 throughout.
     model = TraceModel(1, 4)
     latched = []
     traced = model.duty
 
     def record(cycle, index, value):
         sample = model.rails[index].pending[0]
-        latched.append((sample.vin_gain, sample.config.vtarget, sample.config.min_on, sample.config.skip))
+        latched.append((sample.vin_gain, sample.config.vtarget, tuple(sample.valley_flags)))
         traced(cycle, index, value)
 
     model.duty = record
     model.replay(synthetic_trace(gain=11185))
-    expect(len(latched) == 40 and set(latched) == {(11185, 1600, 16, 4)},
-           "every sample latches VIN_GAIN, VTARGET, MIN_ON and SKIP")
+    expect(len(latched) == 40 and set(latched) == {(11185, 1600, (0,))}, "every sample latches VIN_GAIN, VTARGET and V")
     check = TraceModel(1, 4).replay(synthetic_trace(gain=11185, expected_gain=0))
     expect(check.failed >= 1, "a soft start without its preset is found")
     check = TraceModel(1, 4).replay(synthetic_trace(gain=0, expected_gain=11185))
@@ -300,7 +301,7 @@ def test_hold():
         lines.append(f"E {cycle} 0 {value} {1590 if cycle == 100 else 1600}")
     for start, (cycle, value) in zip((100, 117, 200, 217), kept):
         target = 1590 if cycle == 100 else 1600
-        duty = rail.step(target - value, COEFS, cfg, soft_start=start < 102, target=target).duty
+        duty = rail.step(target - value, COEFS, cfg, soft_start=start < 102).duty
         lines.append(f"D {start + 15 - start % 2} 0 {duty}")
     lines.append("R 400 0x15c 0x1 0")
     lines.sort(key=lambda text: int(text.split()[1]))
@@ -438,6 +439,117 @@ def test_skipped_periods():
     expect(replay(currents) == 0, "rail current from skipped periods")
     expect(replay(currents[:7] + [currents[7] + 1] + currents[8:]) == 1,
            "a rail current one off after skipped periods is found")
+
+
+def captured_rail(periods, zeros, width=40):
+    """Small-build rail 0 in run whose phases have the given captures per period: a (valley,
+    peak) pair, or a single code for a skipped period whose latest sample it is. Returns the
+    trace and, per boundary, the rail current and V expected from the Captures rule."""
+    start = 17
+    dmin = -(-width * 16 * 4096 // 600)
+    lines = ["W 10 0x130 0x000404c0 15 0", "W 12 0x01c 0x0 15 0", "W 14 0x144 0x0 15 0",
+             f"W 15 0x118 0x{0xE0000000 | dmin:x} 15 0", "W 16 0x100 0x101 3 0", "C 17 0", "S 17 0 1",
+             "V 50 0 1600", "E 54 0 1600 1600", f"D 69 0 {dmin}", "S 56 0 2"]
+    lines += [f"W {2 + phase} 0x{0x800 + 0x20 * phase:x} 0x{0x10000000 | zero:x} 15 0"
+              for phase, zero in enumerate(zeros)]
+    lines += requests(start, len(periods))
+    lines += [f"P {start} {phase} 0 0 1" for phase in range(4)]
+
+    # Each period's average and flag, from the cycle it is written
+    written = {phase: [] for phase in range(4)}
+    for number, captures in enumerate(periods):
+        for phase, capture in enumerate(captures):
+            base = start + number * 600 + phase * STEP_SMALL
+            zero = zeros[phase]
+            if isinstance(capture, int):
+                lines.append(f"A {base + 300} {phase} {capture}")
+                valley = peak = capture
+                done = base + 600
+            else:
+                valley, peak = capture
+                rise = base + 280
+                lines += [f"A {rise - 5} {phase} {valley}", f"P {rise} {phase} 1 0 1",
+                          f"P {rise + width} {phase} 0 0 1", f"A {rise + width + 5} {phase} {peak}"]
+                done = rise + width + 5
+            clipped = {valley, peak} & {0, 1023}
+            average = None if clipped else (valley + peak - 2 * zero + 1) >> 1
+            flag = None if clipped else int(not isinstance(capture, int) and 4 * (valley - zero) > peak - valley)
+            written[phase].append((done, average, flag))
+
+    # The latest average and flag of every phase at each boundary, a clipped period keeping both
+    expected = []
+    for number in range(len(periods)):
+        boundary = start + (number + 1) * 600
+        current = 0
+        flags = []
+        for phase in range(4):
+            average = flag = 0
+            for done, value, bit in written[phase]:
+                if done < boundary and value is not None:
+                    average, flag = value, bit
+            current += average
+            flags.append(flag)
+        lines.append(f"I {boundary + 4} 0 {current}")
+        expected.append((boundary, current, int(all(flags))))
+    lines.sort(key=lambda text: int(text.split()[1]))
+    return lines, expected
+
+
+def test_valley_flags():
+    # Phase 1 has a ZERO of 60, so its flag needs 4 * (valley - 60) > peak - valley. Per period:
+    # 1 a low valley on phase 0, 2 phase 0 just above and phase 1 at equality, 3 clips high on
+    # phase 2 and low on phase 3, 4 a low valley on phase 2, 5 a clip that keeps phase 2 cleared,
+    # 6 to 8 skipped periods and 9 and 10 pulses again. Boundary m sees period m of phases 0 and
+    # 1 and period m - 1 of phases 2 and 3, and period m - 1 of a phase that skipped period m.
+    # V is 0 at the first boundary, because phases 2 and 3 have no average yet, set at boundaries
+    # 3 and 4 (the clips keep the flags of period 2), and set again only at boundary 10.
+    good = (100, 110)
+    periods = [(good, good, good, good),
+               ((10, 60), good, good, good),
+               ((13, 60), (100, 260), good, good),
+               (good, (101, 260), (1023, 1023), (0, 50)),
+               (good, good, (5, 40), good),
+               (good, good, (0, 30), good),
+               (100, 100, 100, 100),
+               (100, 100, 100, 100),
+               (100, 100, 100, 100),
+               (good, good, good, good),
+               (good, good, good, good)]
+    lines, expected = captured_rail(periods, (0, 60, 0, 0))
+    model = TraceModel(1, 4)
+    check = model.replay(lines)
+    for message in check.messages:
+        print(f"FAIL valley flags: {message}")
+    flags = [(boundary, value) for boundary, _, value in expected]
+    logged = [(boundary, low) for boundary, low, high in model.rails[0].valley_log if low == high]
+    expect(check.failed == 0 and check.passed > 20, "rail currents of flagged periods")
+    expect([value for _, value in flags] == [0, 0, 0, 1, 1, 0, 0, 0, 0, 0, 1],
+           f"hand-worked V per boundary, {flags}")
+    expect(logged == flags, f"model V per boundary {model.rails[0].valley_log}")
+
+    # The rail current of boundary 3 arrives at 2421, so a sample handed over at 2424 still takes
+    # the V of boundary 2 and one handed over at 2425 that of boundary 3. Only V is looked at.
+    model = TraceModel(1, 4)
+    latched = []
+    traced = model.duty
+
+    def record(cycle, index, value):
+        latched.append(model.rails[index].pending[0].valley_flags)
+        traced(cycle, index, value)
+
+    model.duty = record
+    extra = ["V 2420 0 1600", "E 2424 0 1600 1600", "D 2439 0 0", "V 2421 0 1600", "E 2425 0 1600 1600",
+             "D 2455 0 0"]
+    model.replay(sorted(lines + extra, key=lambda text: int(text.split()[1])))
+    expect(latched[1:] == [[0], [1]], f"a sample takes the V of the droop it uses, {latched}")
+
+    # V from the flag ranges of the contributing phases and of those the model is unsure of
+    expect(TraceModel.rail_valley([(1, 1), (1, 1)], []) == (1, 1), "every contributing flag set gives 1")
+    expect(TraceModel.rail_valley([(1, 1), (0, 0)], []) == (0, 0), "one cleared flag gives 0")
+    expect(TraceModel.rail_valley([], []) == (0, 0), "no contributing phase gives 0")
+    expect(TraceModel.rail_valley([(1, 1)], [(0, 0)]) == (0, 1), "a phase that may contribute with a cleared flag")
+    expect(TraceModel.rail_valley([], [(1, 1)]) == (0, 1), "a lone phase that may contribute")
+    expect(TraceModel.rail_valley([(0, 1), (1, 1)], []) == (0, 1), "a flag known only as 0 or 1")
 
 
 def test_trace_ends():
@@ -584,17 +696,20 @@ def spec_partial(coefs, errors, outputs):
 
 
 class RuleRail:
-    """Steps 1 to 8 and the rescale, in the order the rule gives them."""
+    """Steps 1 to 8 and the rescale, in the order the rule gives them. clamp is the choice made
+    at the first sample of the soft start."""
 
-    def __init__(self, start=None):
+    def __init__(self, start=None, clamp=False):
         level = 0 if start is None else start * 16384
         self.errors = [0, 0, 0]
         self.outputs = [level] * 3
         self.preset = None if start is None else level
         self.average = 0 if start is None else start * 1024
         self.count = None
+        self.clamp = clamp
+        self.record = False
 
-    def step(self, error, coefs, cfg, count, soft_start, setpoint=0, vin_gain=0, target=0):
+    def step(self, error, coefs, cfg, count, soft_start, setpoint=0, vin_gain=0, valley=0):
         error = sat(error, 16)
         scaled = spec_normalize(error, count)
         changed = self.count is not None and spec_gain(count) != spec_gain(self.count)
@@ -606,7 +721,7 @@ class RuleRail:
         entered = scaled
         if cfg.dmin > cfg.dmax:
             history = high
-        elif soft_start and target > cfg.vtarget:
+        elif soft_start and self.clamp:
             history = min(max(output, low), high)
         elif output < low and output_error < 0 or output > high and output_error > 0:
             history, entered = partial, 0
@@ -625,9 +740,11 @@ class RuleRail:
             level = spec_level(setpoint, vin_gain, self.average)
             outputs = [spec_about(value, level, ratio) for value in outputs]
         self.errors, self.outputs = errors, outputs
-        width = math.floor(Fraction(math.floor(Fraction(duty * cfg.period, 4096)), 16))
-        if duty * 1024 > self.average or width >= max(cfg.min_on, cfg.skip):
+        steady = -16 <= error <= 16 and boost == 0
+        if steady and (soft_start or valley == 1 or not self.record):
             self.average += math.floor(Fraction(duty * 1024 - self.average, 256))
+        if steady and not soft_start and valley == 1:
+            self.record = True
         self.count = count
         return output_error, output, duty
 
@@ -786,51 +903,62 @@ def test_freeze():
 
 
 def test_soft_start_and_crossed():
+    # The choice of the soft start, from its first sample and the VIN_GAIN of its hand-over cycle
+    cfg = CompConfig(vtarget=1600)
+    choices = [clamps_soft_start(value, field, cfg) for value, field in
+               ((1601, 0), (1600, 0), (1601, 12), (1601, 6710), (1601, 6711), (1601, 11185), (1601, 29826),
+                (1601, 29827), (4095, 0), (0, 0))]
+    expect(choices == [True, False, True, True, False, False, False, True, True, False],
+           f"clamp only above VTARGET with VIN_GAIN acting as 0, {choices}")
+
     # An integrator started at 4096 with the committed target at 1600
     limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600, vtarget=1600)
     start = 4096 << 14
 
-    def soft_rail(cfg=limits):
+    def soft_rail(cfg=limits, clamp=False):
         rail = CompensatorRail()
-        rail.preset(4096)
-        rail.step(0, INTEGRATOR, cfg, 12, True, target=1200)
+        rail.preset(4096, clamp)
+        rail.step(0, INTEGRATOR, cfg, 12, True)
         return rail
 
-    # A rising ramp (T below the committed target) freezes as in run
+    # A rising ramp, or a ramp down with the preset on, freezes as in run
     rail = soft_rail()
-    result = rail.step(2000, INTEGRATOR, limits, 12, True, target=1200)
+    result = rail.step(2000, INTEGRATOR, limits, 12, True)
     expect(result.frozen and result.next_outputs[0] == start and result.next_errors[0] == 0,
-           "rising soft start frozen above DMAX: p[n] and 0")
+           "soft start frozen above DMAX: p[n] and 0")
     expect(result.duty == 0x2000, "and traces DMAX")
-    result = rail.step(-4000, INTEGRATOR, limits, 12, True, target=1200)
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
     expect(result.frozen and result.next_outputs[0] == start and result.next_errors[0] == 0,
-           "rising soft start frozen below DMIN, the answer is not cut")
+           "soft start frozen below DMIN, the answer is not cut")
     expect(result.duty == 0x0800, "and traces DMIN")
-    result = rail.step(30, INTEGRATOR, limits, 12, True, target=1200)
+    result = rail.step(30, INTEGRATOR, limits, 12, True)
     expect(not result.frozen and result.next_outputs[0] == start + (30 << 16), "inside the limits y = u")
     lowered = CompConfig(dmin=0x0800, dmax=0x0C00, period=600, vtarget=1600)
     rail = soft_rail(lowered)
-    result = rail.step(-10, INTEGRATOR, lowered, 12, True, target=1599)
+    result = rail.step(-10, INTEGRATOR, lowered, 12, True)
     expect(not result.frozen and result.next_outputs[0] == start - (10 << 16) and result.duty == 0x0C00,
-           "rising soft start above DMAX with f < 0 enters unclamped")
-    rail = soft_rail()
-    result = rail.step(-4000, INTEGRATOR, limits, 12, True, target=1600)
-    expect(result.frozen and result.next_outputs[0] == start, "T at the committed target is not above it")
+           "soft start above DMAX with f < 0 enters unclamped")
 
-    # A ramp down from a pre-charge (T above the committed target) keeps the clamp
-    rail = soft_rail()
-    result = rail.step(2000, INTEGRATOR, limits, 12, True, target=1601)
+    # A ramp down from a pre-charge with the preset off clamps
+    rail = soft_rail(clamp=True)
+    result = rail.step(2000, INTEGRATOR, limits, 12, True)
     expect(not result.frozen and result.next_outputs[0] == 0x2000 << 14, "ramp down clamps at DMAX")
     expect(result.next_errors[0] == 2000 << 8, "and its error enters")
-    result = rail.step(-4000, INTEGRATOR, limits, 12, True, target=1900)
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
     expect(result.next_outputs[0] == 0x0800 << 14 and result.next_errors[0] == -4000 << 8, "ramp down clamps at DMIN")
-    result = rail.step(-4000, INTEGRATOR, limits, 12, True, target=1900)
+    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
     expect(result.next_outputs[0] == 0x0800 << 14 and result.duty == 0x0800, "and stays there")
 
-    # The same T in run freezes, the clamp is for soft start only
-    rail = soft_rail()
-    result = rail.step(-4000, INTEGRATOR, limits, 12, False, target=1900)
-    expect(result.frozen and result.next_outputs[0] == start, "T above the committed target in run freezes")
+    # The clamp is for that soft start only: its run samples freeze, and a new preset chooses again
+    result = rail.step(-4000, INTEGRATOR, limits, 12, False)
+    expect(result.frozen and result.next_outputs[0] == 0x0800 << 14, "a run sample after a clamped soft start freezes")
+    rail.preset(4096)
+    rail.step(0, INTEGRATOR, limits, 12, True)
+    expect(rail.step(-4000, INTEGRATOR, limits, 12, True).frozen, "the next soft start freezes")
+    rail = soft_rail(clamp=True)
+    rail.clear()
+    rail.step(0, INTEGRATOR, limits, 12, True)
+    expect(rail.step(-4000, INTEGRATOR, limits, 12, True).frozen, "a clear drops the choice")
 
     # With the preset off, a start above the target must still get pulses whose low side pulls
     # the output down. Under the clamp the negative errors enter and the b1 to b3 terms give
@@ -838,13 +966,18 @@ def test_soft_start_and_crossed():
     floor = CompConfig(dmin=0, dmax=0xE000, period=600, vtarget=1600)
     errors = (-200, -150, -100, -60, -30, -10)
     rail = CompensatorRail()
-    rail.preset(0)
-    duties = [rail.step(error, COEFS, floor, 12, True, target=1800).duty for error in errors]
+    rail.preset(preset_duty(1800, 0, floor), clamps_soft_start(1800, 0, floor))
+    duties = [rail.step(error, COEFS, floor, 12, True).duty for error in errors]
     expect(duties[0] == 0 and min(duties[1:]) > 0, f"ramp down from above the target pulses, {duties}")
     rail = CompensatorRail()
-    rail.preset(0)
-    duties = [rail.step(error, COEFS, floor, 12, True, target=1500).duty for error in errors]
+    rail.preset(preset_duty(1500, 0, floor), clamps_soft_start(1500, 0, floor))
+    duties = [rail.step(error, COEFS, floor, 12, True).duty for error in errors]
     expect(duties == [0] * 6 and rail.outputs == [0] * 3, "the same errors in a rising soft start stay frozen at 0")
+    rail = CompensatorRail()
+    rail.preset(preset_duty(1800, 11185, floor), clamps_soft_start(1800, 11185, floor))
+    results = [rail.step(error, INTEGRATOR, floor, 12, True) for error in (-1500, -1500, -1500)]
+    expect(results[0].duty == 0 and all(r.frozen for r in results) and rail.outputs[0] == 4915 << 14,
+           "a ramp down with the preset on freezes at d0 4915")
 
     # Crossed limits hold y at DMAX and take e', in run and in soft start
     crossed = CompConfig(dmin=0x5000, dmax=0x4000, period=600)
@@ -890,62 +1023,91 @@ def test_traced_duty():
 
 
 def test_average():
-    # MIN_ON 0 and SKIP 0 let every duty move the average
-    ungated = CompConfig(dmin=0, dmax=0xE000, period=600, min_on=0, skip=0)
+    # Steady run samples before any V, each moving A by ((d << 10) - A) >>> 8. The b0 of 0.25
+    # alone gives a duty of 3 e at Nd 4, far below A.
+    wide = CompConfig(dmin=0, dmax=0xE000, period=600)
     rail = CompensatorRail()
     rail.preset(1000)
     expect(rail.average == 1000 * 1024, "preset loads d0 << 10")
     average = 1000 * 1024
-    for error, count in ((0, 4), (1, 4), (0, 4), (-2, 4), (0, 2), (0, 2), (30, 6), (-30, 12)):
+    for error, count in ((0, 4), (1, 4), (0, 4), (-2, 4), (0, 2), (0, 2), (16, 6), (-16, 12), (17, 6), (-17, 12),
+                         (30, 3), (0, 3)):
         level = average * 16
-        result = rail.step(error, [1 << 18] + [0] * 6, ungated, count)
+        result = rail.step(error, [1 << 18] + [0] * 6, wide, count)
         if result.changed:
             expect(result.level == level, f"R is the average after the duty before, {count}")
-        average += math.floor(Fraction(result.duty * 1024 - average, 256))
-        expect(rail.average == average, f"average after duty {result.duty}")
+        if abs(error) <= 16:
+            average += math.floor(Fraction(result.duty * 1024 - average, 256))
+        expect(rail.average == average and result.learning == (abs(error) <= 16),
+               f"average after duty {result.duty} with an error of {error}")
 
     # The update rounds toward minus infinity
     quarter = [1 << 18, 0, 0, 0, 1 << 20, 0, 0]
     rail = CompensatorRail()
     rail.preset(1000)
-    expect(rail.step(1, quarter, ungated, 12).duty == 1001 and rail.average == 1024000 + 4, "one LSB up adds 4")
-    expect(rail.step(-1, quarter, ungated, 12).duty == 1000 and rail.average == 1024000 + 3, "four below takes 1 off")
+    expect(rail.step(1, quarter, wide, 12).duty == 1001 and rail.average == 1024000 + 4, "one LSB up adds 4")
+    expect(rail.step(-1, quarter, wide, 12).duty == 1000 and rail.average == 1024000 + 3, "four below takes 1 off")
 
-    # With the reset PWM_TIMING (MIN_ON 16, SKIP 4) at P 600, duty 1747 gives t = 255 and a width
-    # of 15, which holds A when it lies below it, and 1748 gives t = 256 and a width of 16. The
-    # b0 of 1.0 alone makes the duty e << 2 at N = 12 (e' << 8 is e << 16).
-    def average_after(start, duty, cfg=CompConfig()):
+    # One sample from A = 3000 with b0 of 1.0 alone, so the duty is 4 e at Nd 12. Whatever the
+    # duty, A moves or it does not, and the record is set or it is not.
+    def after(error, cfg=wide, soft_start=False, valley=0, learned=False):
         rail = CompensatorRail()
-        rail.average = start
-        rail.step(duty >> 2, [1 << 20] + [0] * 6, cfg, 12)
-        return rail.average
+        rail.average = 3000 << 10
+        rail.learned = learned
+        rail.step(error, [1 << 20] + [0] * 6, cfg, 12, soft_start, valley=valley)
+        return rail.average != 3000 << 10, rail.learned
 
-    held = 3000 << 10
-    expect(average_after(held, 1000) == held, "a narrow lower duty holds A")
-    expect(average_after(held, 1744) == held, "width 15 holds A")
-    expect(average_after(held, 1748) == held - 5008, "width 16 lowers A, (1789952 - 3072000) >>> 8")
-    expect(average_after(held, 2000) == held - 4000, "a wide lower duty lowers A")
-    expect(average_after(512000, 1000) == 514000, "a narrow higher duty raises A")
-    expect(average_after(1000 << 10, 1000) == 1000 << 10, "a duty equal to A is not above it")
-    expect(average_after(1023999, 1000) == 1023999, "one above A by less than 256 adds 0")
-    expect(average_after(held, 1000, CompConfig(period=1500)) == held - 8000,
-           "the same duty at P 1500 is 22 counts wide and lowers A")
-    expect(average_after(held, 2000, CompConfig(min_on=2, skip=20)) == held,
-           "SKIP above MIN_ON holds A at width 18")
-    expect(average_after(held, 2400, CompConfig(min_on=2, skip=20)) == held - 2400,
-           "width 21 lowers A with SKIP 20")
-    expect(average_after(held, 0, CompConfig(min_on=0, skip=0)) == held - 12000, "MIN_ON and SKIP 0 take duty 0")
+    expect([after(error)[0] for error in (16, -16, 0, 17, -17, 1000, -40000)] ==
+           [True, True, True, False, False, False, False], "steady within 16 codes of the target")
+    boost = CompConfig(boost_enable=1, boost_threshold=10, boost_shift=0)
+    expect([after(error, boost, valley=1, learned=True)[0] for error in (10, -10, 11, -12, 16)] ==
+           [True, True, False, False, False], "a sample with boost is not steady")
+    expect(after(16, CompConfig(boost_enable=1, boost_threshold=16, boost_shift=4))[0],
+           "boost enabled with the error at the threshold is steady")
 
-    # A light-load stretch on one phase at duty 1008 (21 codes scaled by 12) keeps the level of the
-    # load before it for a fast add to twelve phases. Without the hold A would fall to about 2050.
-    for cfg, low, high in ((CompConfig(), 4369 << 14, 4369 << 14), (ungated, 2000 << 14, 2100 << 14)):
+    # V and the record of a steady run sample with V = 1
+    expect(after(4, valley=1, learned=True) == (True, True), "a steady run sample with V = 1 moves A")
+    expect(after(4, learned=True) == (False, True), "once the record is set, V = 0 holds A")
+    expect(after(4) == (True, False), "before the record a run sample with V = 0 moves A")
+    expect(after(4, soft_start=True, learned=True) == (True, True), "a soft-start sample with V = 0 moves A")
+    expect(after(4, valley=1) == (True, True), "a steady run sample with V = 1 sets the record")
+    expect(after(4, soft_start=True, valley=1) == (True, False), "a soft-start sample never sets it")
+    expect(after(17, valley=1) == (False, False), "a run sample 17 codes off does not set it")
+    expect(after(12, boost, valley=1) == (False, False), "a boosted run sample does not set it")
+    expect(after(16, valley=1, learned=True) == (True, True), "a narrow duty of 64 still moves A")
+
+    # A sequence on one rail from duty 2000 with A at 3000: learning before the record, the
+    # record, a hold at V = 0, and a restart that clears the record with A
+    rail = CompensatorRail()
+    rail.preset(2000)
+    rail.average = 3000 << 10
+    moves = []
+    for error, soft_start, valley in ((0, True, 0), (3, True, 1), (2, False, 0), (40, False, 1), (-1, False, 0),
+                                      (1, False, 1), (0, False, 0), (-5, False, 0), (2, False, 1), (0, False, 0)):
+        before = rail.average
+        rail.step(error, quarter, wide, 12, soft_start, valley=valley)
+        moves.append(rail.average != before)
+    expect(moves == [True, True, True, False, True, True, False, False, True, False],
+           f"record set by the sixth sample, {moves}")
+    rail.clear()
+    expect(rail.average == 0 and not rail.learned, "a clear drops A and the record")
+    rail.learned = True
+    rail.preset(2000)
+    expect(not rail.learned, "a preset starts without the record")
+
+    # A light-load stretch on one phase at duty 1008 (14 codes at Nd 1 with b0 of 1.5) after the
+    # rail carried its load with V = 1 keeps that level for a fast add to twelve phases. Before the
+    # record, or with V = 1, A follows the stretch down to about 2050.
+    light = [1 << 20 | 1 << 19] + [0] * 6
+    for learned, valley, low, high in ((True, 0, 4369, 4369), (False, 0, 2000, 2100), (True, 1, 2000, 2100)):
         rail = CompensatorRail()
         rail.average = 4369 << 10
+        rail.learned = learned
         rail.last_count = 1
-        duties = {rail.step(21, [1 << 20] + [0] * 6, cfg, 1).duty for _ in range(300)}
-        result = rail.step(0, [1 << 20] + [0] * 6, cfg, 12)
-        expect(duties == {1008} and result.changed and low <= result.level <= high,
-               f"fast add after light load rescales about {result.level >> 14}, MIN_ON {cfg.min_on}")
+        duties = {rail.step(14, light, wide, 1, valley=valley).duty for _ in range(300)}
+        result = rail.step(0, light, wide, 12)
+        expect(duties == {1008} and result.changed and low << 14 <= result.level <= high << 14,
+               f"fast add after light load rescales about {result.level >> 14}, record {learned}, V {valley}")
 
 
 def test_level():
@@ -1071,71 +1233,76 @@ def test_recursion():
 
 
 def test_rule_rail():
-    # Random limits, counts, soft-start flags, T against the committed target, boost, T - D,
-    # VIN_GAIN, P, MIN_ON and SKIP against the rule written out above, with a few errors large
-    # enough to saturate e' or f
+    # Random limits, counts, soft-start flags and choices, boost, T - D, VIN_GAIN, V and errors
+    # near the target against the rule written out above, with a few errors large enough to
+    # saturate e' or f
     generator = random.Random(7)
     mismatches = 0
-    frozen = changed = from_target = clamped = soft_frozen = held = 0
-    for run in range(40):
+    frozen = changed = from_target = clamped = soft_frozen = held = recorded = 0
+    for run in range(60):
         start = generator.choice((None, 0, 2000, 4369, 12000))
+        clamp = start is not None and generator.random() < 0.4
         model = CompensatorRail()
         if start is not None:
-            model.preset(start)
-        rule = RuleRail(start)
+            model.preset(start, clamp)
+        rule = RuleRail(start, clamp)
         count = generator.randint(0, 12)
         vin_gain = generator.choice((0, 6710, 6711, 11185, 22369, 29826, 29827))
+        valley = generator.randint(0, 1)
         for number in range(60):
             if generator.random() < 0.15:
                 count = generator.randint(0, 12)
             if generator.random() < 0.05:
                 vin_gain = generator.choice((0, 6711, 11185, 29826, 29827))
+            if generator.random() < 0.2:
+                valley = 1 - valley
             dmin, dmax = sorted(generator.sample(range(0, 0x6000, 0x200), 2))
             if generator.random() < 0.05:
                 dmin, dmax = dmax, dmin
-            cfg = CompConfig(dmin=dmin, dmax=dmax, boost_enable=generator.random() < 0.3, boost_threshold=40,
-                             boost_shift=2, period=generator.choice((300, 600, 1500)),
-                             vtarget=generator.randint(1400, 1800), min_on=generator.choice((0, 8, 16, 40)),
-                             skip=generator.choice((0, 4, 24)))
-            error = round(generator.gauss(0, 150))
+            cfg = CompConfig(dmin=dmin, dmax=dmax, boost_enable=generator.random() < 0.3,
+                             boost_threshold=generator.choice((8, 16, 40)), boost_shift=2, period=600,
+                             vtarget=generator.randint(1400, 1800))
+            error = round(generator.gauss(0, 150)) if generator.random() < 0.5 else generator.randint(-18, 18)
             if generator.random() < 0.03:
                 error = generator.randint(-40000, 40000)
-            target = generator.randint(1300, 1900)
             setpoint = generator.randint(-200, 4095)
             soft = number < 5 or 30 <= number < 36
-            average = model.average
-            result = model.step(error, COEFS, cfg, count, soft, setpoint, vin_gain, target)
-            expected = rule.step(error, COEFS, cfg, count, soft, setpoint, vin_gain, target)
+            learned = model.learned
+            result = model.step(error, COEFS, cfg, count, soft, setpoint, vin_gain, valley)
+            expected = rule.step(error, COEFS, cfg, count, soft, setpoint, vin_gain, valley)
             if (result.output_error, result.output, result.duty) != expected or \
                     list(result.next_errors) != rule.errors or list(result.next_outputs) != rule.outputs or \
-                    model.average != rule.average:
+                    model.average != rule.average or model.learned != rule.record:
                 mismatches += 1
             frozen += result.frozen
             soft_frozen += soft and result.frozen
-            clamped += soft and target > cfg.vtarget and not cfg.dmin << 14 <= result.output <= cfg.dmax << 14
-            held += model.average == average and result.duty << 10 != average
+            clamped += soft and clamp and dmin <= dmax and not dmin << 14 <= result.output <= dmax << 14
+            held += abs(error) <= 16 and result.boost == 0 and not result.learning
+            recorded += model.learned and not learned
             changed += result.changed
             from_target += result.changed and 6711 <= vin_gain <= 29826
     expect(mismatches == 0, f"model against the rule, {mismatches} mismatches")
     expect(frozen > 50 and changed > 100 and 30 < from_target < changed - 30,
            f"random runs freeze ({frozen}) and rescale ({changed}, {from_target} about T - D)")
-    expect(soft_frozen > 10 and clamped > 10 and held > 100,
-           f"soft starts freeze ({soft_frozen}) and clamp ({clamped}), narrow duties hold A ({held})")
+    expect(soft_frozen > 10 and clamped > 10 and held > 50 and recorded > 20,
+           f"soft starts freeze ({soft_frozen}) and clamp ({clamped}), steady samples hold A ({held}), "
+           f"records set ({recorded})")
 
 
 def test_rescale_states():
-    # An integrator (b0 and a1 of 1.0). The second sample has e = 0 at Nd 4 or Nd 1, so both
-    # candidates trace the same duty, but the Nd 1 one rescales its history by 4 about R = 76800
-    # (A = 4800 after the first duty). The third sample at Nd 4 tells them apart: 1200 without
-    # the change, and 4785 from y = 76800 + 4 (19660800 - 76800) with it. With VIN_GAIN 6711
-    # latched by the second sample and T - D = 500, R is 819 << 14 instead, and the third duty
-    # is 2343 from y = 13418496 + 4 (19660800 - 13418496).
+    # An integrator with b0 of 6.25 and a1 of 1.0, so the first sample, 16 codes low at Nd 4, is
+    # steady and traces 1200. The second sample has e = 0 at Nd 4 or Nd 1, so both candidates
+    # trace the same duty, but the Nd 1 one rescales its history by 4 about R = 76800 (A = 4800
+    # after the first duty). The third sample at Nd 4 tells them apart: 1200 without the change,
+    # and 4785 from y = 76800 + 4 (19660800 - 76800) with it. With VIN_GAIN 6711 latched by the
+    # second sample and T - D = 500, R is 819 << 14 instead, and the third duty is 2343 from
+    # y = 13418496 + 4 (19660800 - 13418496).
     def replay(last, vin_gain=0, value=1000, droop=0):
         model = TraceModel(1, 4)
         rail = model.rails[0]
-        rail.coef[0] = INTEGRATOR
+        rail.coef[0] = [6553600, 0, 0, 0, 1 << 20, 0, 0]
         cfg = CompConfig(dmin=0, dmax=0x4000, period=600)
-        for number, (error, counts) in enumerate(((100, [4]), (0, [4, 1]), (0, [4]))):
+        for number, (error, counts) in enumerate(((16, [4]), (0, [4, 1]), (0, [4]))):
             at = 100 * (number + 1)
             rail.pending.append(Sample(at, at + 4, at + 4, value, value + droop + error, [droop], counts, [0], cfg,
                                        at + 19, vin_gain if number == 1 else 0))
@@ -1151,26 +1318,61 @@ def test_rescale_states():
     expect(replay(4785, 6711, 500).failed == 1, "a rescale about A with VIN_GAIN legal is found")
     expect(replay(4785, 6710, 500).failed == 0, "VIN_GAIN 6710 rescales about A")
 
-    # The soft-start flag and T against the committed target decide between the clamp and the
-    # freeze. T is 4000 for the first sample.
-    def flagged(soft, duty, vtarget=0):
+    # The first sample of a soft start (1700, its T loaded from it) chooses between the clamp and
+    # the freeze with its VIN_GAIN and VTARGET. The second sample is 3000 codes low, so u lies
+    # above DMAX, and the third has e = 0 and traces the history, DMAX under the clamp and d0
+    # under the freeze. Its two later samples carry the VTARGET committed after the first.
+    def chosen(vin_gain, first_target, later_target, duty, soft=(True, True)):
         model = TraceModel(1, 4)
         rail = model.rails[0]
         rail.coef[0] = INTEGRATOR
-        cfg = CompConfig(dmin=0x0800, dmax=0x2000, period=600, vtarget=vtarget)
-        for number, error in enumerate((3000, 0)):
+        limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600)
+        d0 = preset_duty(1700, vin_gain, limits)
+        steps = ((1700, first_target, True), (4700, later_target, soft[0]), (1700, later_target, soft[1]))
+        for number, (target, vtarget, in_soft_start) in enumerate(steps):
             at = 100 * (number + 1)
-            rail.pending.append(Sample(at, at + 4, at + 4, 1000, 1000 + error, [0], [12], [0], cfg, at + 19,
-                                       soft_start=soft))
-        model.duty(119, 0, 0x2000)
-        model.duty(219, 0, duty)
+            cfg = CompConfig(dmin=0x0800, dmax=0x2000, period=600, vtarget=vtarget)
+            rail.pending.append(Sample(at, at + 4, at + 4, 1700, target, [0], [12], [0], cfg, at + 19, vin_gain,
+                                       number == 0, soft_start=in_soft_start))
+        for number, value in enumerate((d0, 0x2000, duty)):
+            model.duty(100 * (number + 1) + 19, 0, value)
         return model.check.failed
 
-    expect(flagged(True, 0x2000) == 0 and flagged(False, 0x2000) == 1, "a clamped soft-start output holds DMAX")
-    expect(flagged(False, 0x0800) == 0, "a frozen run output leaves the history at 0")
-    expect(flagged(True, 0x2000, 3999) == 0, "T one above the committed target clamps")
-    expect(flagged(True, 0x0800, 4000) == 0 and flagged(True, 0x2000, 4000) == 1,
-           "T at the committed target freezes in soft start")
+    expect(chosen(0, 1699, 1699, 0x2000) == 0 and chosen(0, 1699, 1699, 0x0800) == 1,
+           "preset off above VTARGET clamps at DMAX")
+    expect(chosen(0, 1699, 4000, 0x2000) == 0, "the clamp holds after VTARGET is raised above T")
+    expect(chosen(0, 1700, 1700, 0x0800) == 0 and chosen(0, 1700, 1700, 0x2000) == 1,
+           "a first sample at VTARGET freezes")
+    expect(chosen(0, 1700, 1000, 0x0800) == 0, "the freeze holds after VTARGET is lowered below T")
+    expect(chosen(11185, 1000, 1000, 4642) == 0 and chosen(11185, 1000, 1000, 0x2000) == 1,
+           "a ramp down with the preset on freezes at d0 4642")
+    expect(chosen(12, 1000, 1000, 0x2000) == 0, "VIN_GAIN 12 acts as 0 and clamps")
+    expect(chosen(0, 1699, 1699, 0x0800, (False, False)) == 0, "run samples after a clamped start freeze")
+
+    # V known only as 0 or 1 keeps both states. From duty 2000 with A at 3000 and the record set,
+    # the first sample (e = 0) holds A with V = 0 and moves it to 3068000 with V = 1. The second
+    # halves the driving count and rescales about A, and the third traces 2 y - R, 1000 or 1003.
+    def valley_states(last, flags=(0, 1)):
+        model = TraceModel(1, 4)
+        rail = model.rails[0]
+        rail.coef[0] = INTEGRATOR
+        start = rail.comps[0]
+        start.outputs = [2000 << 14] * 3
+        start.average = 3000 << 10
+        start.learned = True
+        start.last_count = 12
+        cfg = CompConfig(dmin=0, dmax=0x4000, period=600)
+        for number, count in enumerate((12, 6, 6)):
+            at = 100 * (number + 1)
+            rail.pending.append(Sample(at, at + 4, at + 4, 1600, 1600, [0], [count], [0], cfg, at + 19,
+                                       valley_flags=list(flags) if number == 0 else [0]))
+        for number, value in enumerate((2000, 2000, last)):
+            model.duty(100 * (number + 1) + 19, 0, value)
+        return model.check.failed
+
+    expect(valley_states(1000) == 0 and valley_states(1003) == 0, "either V is kept")
+    expect(valley_states(1001) == 1, "a duty that fits neither V is found")
+    expect(valley_states(1003, (0,)) == 1 and valley_states(1000, (1,)) == 1, "a known V decides")
 
     # copy and key carry every part of the state
     rail = CompensatorRail()
@@ -1184,6 +1386,12 @@ def test_rescale_states():
     other = rail.copy()
     other.last_count = 2
     expect(other.key() != rail.key(), "the last count is part of the key")
+    other = rail.copy()
+    other.learned = True
+    expect(other.key() != rail.key() and other.copy().learned, "the record is part of the key")
+    other = rail.copy()
+    other.clamp = True
+    expect(other.key() != rail.key() and other.copy().clamp, "the soft-start choice is part of the key")
 
 
 def test_normalization():
@@ -1209,6 +1417,7 @@ def main():
     test_registers()
     test_phase_rule()
     test_skipped_periods()
+    test_valley_flags()
     test_trace_ends()
     test_droop_timing()
     test_filter_states()
