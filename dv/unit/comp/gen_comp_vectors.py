@@ -31,7 +31,6 @@ CHECK_SWAP = 11
 DRIVE = 12
 FEEDFORWARD = 13
 VTARGET = 14
-PWM_TIMING = 15
 
 RAIL_OFF = 0
 RAIL_SOFT_START = 1
@@ -52,6 +51,11 @@ TRACE_OTHER = 14
 # Legal VIN_GAIN, a stage input of 20 V down to 4.5 V. Any other value acts as 0.
 VIN_GAIN_MIN = 6711
 VIN_GAIN_MAX = 29826
+
+# A sample within 16 codes of its target and without boost is steady. MIN_ON stays at its reset
+# value in the testbench, and only tells which duties the modulators would widen or skip.
+STEADY_ERROR = 16
+MIN_ON = 16
 
 
 def preset_of(code, vin_gain, dmin, dmax):
@@ -120,11 +124,6 @@ class RailPlan:
         self.add(cycle, VTARGET, vtarget)
         self.add(cycle, COMMIT)
 
-    def set_timing(self, cycle, min_on, skip):
-        """MIN_ON and SKIP, 16 and 4 in the testbench until told otherwise."""
-        self.add(cycle, PWM_TIMING, min_on, skip)
-        self.add(cycle, COMMIT)
-
     def write_bank(self, cycle, bank, values):
         self.banks[bank] = list(values)
         for index, value in enumerate(values):
@@ -134,8 +133,14 @@ class RailPlan:
         self.add(cycle, STATE, state)
         self.add(cycle, PROT, prot)
 
-    def current(self, cycle, value):
-        self.add(cycle, CURRENT, value & 0xFFFFF)
+    def current(self, cycle, value, valley=0):
+        """Rail current with its valley flag V."""
+        self.add(cycle, CURRENT, value & 0xFFFFF, valley)
+
+    def boundary_current(self, cycle, value, valley):
+        """A boundary and its rail current 2 cycles later."""
+        self.add(cycle - 2, BOUNDARY)
+        self.current(cycle, value, valley)
 
     def sample(self, cycle, value, target):
         self.add(cycle, TARGET, target)
@@ -148,13 +153,15 @@ def expected_outputs(plan):
     Also counts the cases of the history rule that the outputs reach."""
     comp = CompensatorRail()
     cfg = {"period": 600, "dmin": 0, "dmax": 0x4000, "boost_en": 0, "thr": 0, "shift": 0,
-           "droop": 0, "bank": 0, "vtarget": 0, "min_on": 16, "skip": 4}
+           "droop": 0, "bank": 0, "vtarget": 0}
     banks = [[0] * 7, [0] * 7]
     state = RAIL_OFF
     prot = PROT_NORMAL
     droop = 0
     droop_old = 0
     droop_cycle = -100
+    valley = 0
+    valley_old = 0
     target = 0
     next_bank = 0
     free_at = -100
@@ -173,22 +180,25 @@ def expected_outputs(plan):
     vin_gain_cycle = -100
     setting_cycle = -100
     fresh = True
-    average = {"held": False}
+    first = None
+    history = {"held": False, "recorded": False, "restarted": False}
 
     def compute(sample):
         nonlocal since_start, last_limits
         cfg = sample["cfg"]
         if sample["preset"] is not None:
-            comp.preset(sample["preset"])
+            history["restarted"] = history["recorded"]
+            comp.preset(sample["preset"], sample["first"]["clamp"])
             since_start = 0
             last_limits = None
-            average["held"] = False
-        before = comp.average
+            history["held"] = False
+            history["recorded"] = False
+        before = (comp.average, comp.learned)
         result = comp.step(sample["error"], banks[sample["bank"]], cfg, sample["count"], sample["soft_start"],
-                           sample["setpoint"], sample["vin_gain"], sample["target"])
-        count_cases(seen, result, sample, since_start, last_limits, before, comp.average, average)
+                           sample["setpoint"], sample["vin_gain"], sample["valley"])
+        count_cases(seen, result, sample, since_start, last_limits, before, comp, history)
         since_start += 1
-        last_limits = (cfg.dmin, cfg.dmax, cfg.vtarget, cfg.min_on, cfg.skip)
+        last_limits = (cfg.dmin, cfg.dmax, cfg.vtarget)
         outputs.append((sample["cycle"], result.duty, result.ontime, trace_cycle(plan.rail, sample["start"])))
         return result.duty
 
@@ -223,9 +233,6 @@ def expected_outputs(plan):
         elif kind == VTARGET:
             cfg = dict(cfg, vtarget=values[0])
             setting_cycle = cycle
-        elif kind == PWM_TIMING:
-            cfg = dict(cfg, min_on=values[0], skip=values[1])
-            setting_cycle = cycle
         elif kind == COEF:
             bank, index, value = values
             banks[bank][index] = value - (1 << 24) if value >> 23 else value
@@ -240,7 +247,9 @@ def expected_outputs(plan):
             if kind == STATE:
                 if values[0] == RAIL_SOFT_START and state in (RAIL_OFF, RAIL_FAULT):
                     comp.clear()
+                    seen["V cleared by a soft start"] += valley
                     droop = droop_old = 0
+                    valley = valley_old = 0
                     droop_cycle = -100
                     next_bank = cfg["bank"]
                 if values[0] in (RAIL_OFF, RAIL_FAULT):
@@ -273,6 +282,8 @@ def expected_outputs(plan):
             value = values[0] - (1 << 20) if values[0] >> 19 else values[0]
             droop_old = droop
             droop = droop_codes(cfg["droop"], value)
+            valley_old = valley
+            valley = values[1]
             droop_cycle = cycle
         elif kind == SAMPLE:
             if not accepting():
@@ -280,14 +291,19 @@ def expected_outputs(plan):
             if 0 < cycle - droop_cycle < 4:
                 raise SystemExit(f"rail {plan.rail} sample at {cycle} inside the droop window")
             used_droop = droop if cycle - droop_cycle >= 4 else droop_old
+            used_valley = valley if cycle - droop_cycle >= 4 else valley_old
+            if valley != valley_old and cycle - droop_cycle in (0, 4):
+                seen[f"V of a rail current {cycle - droop_cycle} cycles before"] += 1
             error = sat(target - used_droop - values[0], 16)
             errors.append((cycle, error))
             if cycle in (vin_gain_cycle, setting_cycle):
-                raise SystemExit(f"rail {plan.rail} VIN_GAIN, VTARGET or PWM_TIMING written in the cycle of the "
-                                 f"sample at {cycle}")
+                raise SystemExit(f"rail {plan.rail} VIN_GAIN or VTARGET written in the cycle of the sample at {cycle}")
             preset = None
             if fresh:
                 preset = preset_of(values[0], vin_gain, cfg["dmin"], cfg["dmax"])
+                legal = VIN_GAIN_MIN <= vin_gain <= VIN_GAIN_MAX
+                first = {"value": values[0], "vtarget": cfg["vtarget"], "preset_on": legal,
+                         "clamp": not legal and values[0] > cfg["vtarget"]}
                 fresh = False
             held_sample = queue[-1] if queue and queue[-1]["held"] and not queue[-1]["replaced"] else None
             if held_sample and cycle < held_sample["start"]:
@@ -309,9 +325,9 @@ def expected_outputs(plan):
             sample = {"cycle": cycle, "start": start, "error": error, "held": held, "replaced": False,
                       "bank": next_bank, "count": plan.drive_at(cycle), "preset": preset,
                       "soft_start": state == RAIL_SOFT_START, "setpoint": target - used_droop, "target": target,
-                      "vin_gain": vin_gain, "vin_gain_moved": False,
+                      "vin_gain": vin_gain, "vin_gain_moved": False, "valley": used_valley, "first": first,
                       "cfg": CompConfig(cfg["dmin"], cfg["dmax"], cfg["boost_en"], cfg["thr"], cfg["shift"],
-                                        cfg["period"], cfg["vtarget"], cfg["min_on"], cfg["skip"])}
+                                        cfg["period"], cfg["vtarget"])}
             queue.append(sample)
             next_bank = cfg["bank"]
             if any(abs(start - s) <= 4 for s in swaps):
@@ -329,21 +345,31 @@ def expected_outputs(plan):
 # Cases of the history rule and the duty average that every run must reach
 RULE_CASES = ("rescale", "rescale on output 1 of a soft start", "rescale on output 2 of a soft start",
               "rescale about T - D", "rescale about T - D below 0", "rescale about the average",
-              "rescale about an average held by narrow duties", "rescale with VIN_GAIN moved while held",
+              "rescale about an average held by V = 0", "rescale with VIN_GAIN moved while held",
               "frozen at DMIN", "frozen at DMAX", "frozen with a rescale", "crossed limits",
-              "soft-start clamp with T above VTARGET", "soft-start freeze at DMIN", "soft-start freeze at DMAX",
-              "soft-start freeze with T at VTARGET", "history below DMIN in soft start",
+              "soft-start clamp at DMIN", "soft-start clamp at DMAX", "soft-start freeze at DMIN",
+              "soft-start freeze at DMAX", "soft-start freeze in a ramp down with the preset on",
+              "soft-start freeze with the first sample at VTARGET",
+              "soft-start clamp with VTARGET moved above the first sample",
+              "soft-start freeze with VTARGET moved below the first sample",
+              "soft-start clamp with VIN_GAIN made legal", "history below DMIN in soft start",
               "history above DMAX in soft start", "history below DMIN in run", "history above DMAX in run",
               "limits changed since the output before", "VTARGET changed since the output before",
-              "PWM_TIMING changed since the output before", "average raised by a narrow duty",
-              "average lowered by a wide duty", "average held by a narrow duty", "average held below SKIP only",
-              "average held at a width of MIN_ON - 1", "average lowered at a width of MIN_ON",
+              "average moved in soft start with V = 0", "average moved in soft start with V = 1",
+              "average moved in run before the record", "average moved in run with V = 1", "record set",
+              "average held by V = 0 after the record", "average moved at an error of 16",
+              "average moved at an error of -16", "average held at an error of 17", "average held at an error of -17",
+              "average held by boost within 16 codes", "record not set in soft start with V = 1",
+              "record not set by an error of 17 with V = 1", "record not set by boost with V = 1",
+              "average moved by a narrow duty after the record", "average moved in run after a restart",
+              "V cleared by a soft start", "V of a rail current 0 cycles before", "V of a rail current 4 cycles before",
               "e' with a fraction of a code")
 
 
-def count_cases(seen, result, sample, since_start, last_limits, before, after, average):
+def count_cases(seen, result, sample, since_start, last_limits, before, comp, history):
     cfg = sample["cfg"]
     soft_start = sample["soft_start"]
+    first = sample["first"]
     low = cfg.dmin << DUTY_SHIFT
     high = cfg.dmax << DUTY_SHIFT
     if result.changed:
@@ -352,7 +378,7 @@ def count_cases(seen, result, sample, since_start, last_limits, before, after, a
             seen[f"rescale on output {since_start} of a soft start"] += 1
         if not VIN_GAIN_MIN <= sample["vin_gain"] <= VIN_GAIN_MAX:
             seen["rescale about the average"] += 1
-            seen["rescale about an average held by narrow duties"] += average["held"]
+            seen["rescale about an average held by V = 0"] += history["held"]
         elif sample["setpoint"] < 0:
             seen["rescale about T - D below 0"] += 1
         else:
@@ -361,13 +387,20 @@ def count_cases(seen, result, sample, since_start, last_limits, before, after, a
     if result.frozen:
         seen["frozen at DMIN" if result.output < low else "frozen at DMAX"] += 1
         seen["frozen with a rescale"] += result.changed
+    outside = not low <= result.output <= high
     if cfg.dmin > cfg.dmax:
         seen["crossed limits"] += 1
-    elif soft_start and sample["target"] > cfg.vtarget:
-        seen["soft-start clamp with T above VTARGET"] += not low <= result.output <= high
+    elif soft_start and first["clamp"] and outside:
+        seen["soft-start clamp at DMIN" if result.output < low else "soft-start clamp at DMAX"] += 1
+        seen["soft-start clamp with VTARGET moved above the first sample"] += cfg.vtarget >= first["value"]
+        seen["soft-start clamp with VIN_GAIN made legal"] += VIN_GAIN_MIN <= sample["vin_gain"] <= VIN_GAIN_MAX
     elif soft_start and result.frozen:
         seen["soft-start freeze at DMIN" if result.output < low else "soft-start freeze at DMAX"] += 1
-        seen["soft-start freeze with T at VTARGET"] += sample["target"] == cfg.vtarget
+        seen["soft-start freeze in a ramp down with the preset on"] += \
+            first["preset_on"] and first["value"] > first["vtarget"]
+        seen["soft-start freeze with the first sample at VTARGET"] += first["value"] == first["vtarget"]
+        seen["soft-start freeze with VTARGET moved below the first sample"] += \
+            not first["preset_on"] and first["value"] <= first["vtarget"] and cfg.vtarget < first["value"]
     elif not result.frozen:
         where = "soft start" if soft_start else "run"
         seen[f"history below DMIN in {where}"] += result.history < low
@@ -375,22 +408,37 @@ def count_cases(seen, result, sample, since_start, last_limits, before, after, a
     if last_limits is not None:
         seen["limits changed since the output before"] += last_limits[:2] != (cfg.dmin, cfg.dmax)
         seen["VTARGET changed since the output before"] += soft_start and last_limits[2] != cfg.vtarget
-        seen["PWM_TIMING changed since the output before"] += last_limits[3:] != (cfg.min_on, cfg.skip)
     seen["e' with a fraction of a code"] += result.normalized % 256 != 0
 
     # Duty average, which only a rescale without a legal VIN_GAIN shows
-    width = result.ontime >> 4
-    narrow = width < cfg.min_on or width < cfg.skip
-    if result.duty << 10 > before:
-        seen["average raised by a narrow duty"] += narrow
-    elif narrow and result.duty << 10 < before:
-        seen["average held by a narrow duty"] += 1
-        seen["average held below SKIP only"] += width >= cfg.min_on
-        seen["average held at a width of MIN_ON - 1"] += width == cfg.min_on - 1 and cfg.skip < cfg.min_on
-        average["held"] = True
-    elif after != before:
-        seen["average lowered by a wide duty"] += 1
-        seen["average lowered at a width of MIN_ON"] += width == cfg.min_on and cfg.skip < cfg.min_on
+    average, learned = before
+    moved = comp.average != average
+    steady = abs(result.error) <= STEADY_ERROR and result.boost == 0
+    valley = sample["valley"]
+    if moved and soft_start:
+        seen[f"average moved in soft start with V = {valley}"] += 1
+    elif moved:
+        seen["average moved in run before the record" if not learned else "average moved in run with V = 1"] += 1
+        seen["average moved by a narrow duty after the record"] += learned and (result.ontime >> 4) < MIN_ON
+        seen["average moved in run after a restart"] += history["restarted"] and not learned
+    if moved:
+        seen["average moved at an error of 16"] += result.error == STEADY_ERROR
+        seen["average moved at an error of -16"] += result.error == -STEADY_ERROR
+    elif result.duty << 10 != average:
+        seen["average held at an error of 17"] += result.error == STEADY_ERROR + 1
+        seen["average held at an error of -17"] += result.error == -STEADY_ERROR - 1
+        seen["average held by boost within 16 codes"] += abs(result.error) <= STEADY_ERROR and result.boost != 0
+        if steady and not soft_start and not valley and learned:
+            seen["average held by V = 0 after the record"] += 1
+            history["held"] = True
+    if comp.learned and not learned:
+        seen["record set"] += 1
+        history["recorded"] = True
+    elif valley and not learned:
+        seen["record not set in soft start with V = 1"] += soft_start and steady
+        seen["record not set by an error of 17 with V = 1"] += not soft_start and abs(result.error) > STEADY_ERROR
+        seen["record not set by boost with V = 1"] += \
+            not soft_start and abs(result.error) <= STEADY_ERROR and result.boost != 0
 
 
 def main():
@@ -480,10 +528,8 @@ def rail_one(bank0, bank1, garbage, release):
     plan.set_cfg(9, period=700, droop=0, dmax=0x4000, boost_en=1, thr=40, shift=6)
     plan.drive_count(9, 3)
 
-    # Rail 1 has its own committed target above its ramp, so its soft start freezes, and MIN_ON and
-    # SKIP of 0, so every duty moves its average
+    # Rail 1 has its own committed target above its first sample, so its soft start freezes
     plan.set_vtarget(10, 4095)
-    plan.set_timing(11, 0, 0)
     plan.set_state(31, RAIL_SOFT_START)
     for index in range(3):
         burst(plan, 400 + 2000 * index, 3890, 3900)
@@ -697,46 +743,63 @@ def history_rule(plan, cycle):
 
 
 # Soft starts against the committed target: VIN_GAIN, DMIN, DMAX, VTARGET, outputs in soft start,
-# and per sample the driving count, T, the sample and any limits or VTARGET committed 20 cycles
-# before its hand-over ("between") or 6 cycles after it ("during").
+# and per sample the driving count, T, the sample and any settings committed 20 cycles before its
+# hand-over ("between"), in the cycle before it ("before") or 6 cycles after it ("during"). The
+# first sample of each soft start has T equal to its code, as T is loaded from it.
 SOFT_START_SCRIPTS = (
-    # A rising ramp that lags, then overtakes, with T reaching VTARGET and one above it
+    # A rising ramp with the preset on that lags, then overtakes, with T reaching VTARGET and one
+    # above it
     (11185, 0x0800, 0x2000, 1700, 16, ((2, 1000, 1000), (2, 1050, 1000), (2, 1100, 950), (2, 1150, 1000),
                                        (2, 1200, 1150), (2, 1250, 1400), (2, 1300, 1450), (2, 1350, 1400),
                                        (2, 1400, 1390, ("limits", "between", 0x0800, 0x0900)), (2, 1450, 1447),
                                        (2, 1500, 1500, ("limits", "between", 0x0800, 0x2000)), (2, 1600, 1600),
                                        (2, 1700, 1850), (2, 1700, 1700), (2, 1701, 1850), (2, 1701, 1701),
                                        (2, 1700, 1700))),
-    # A ramp down from a pre-charge with the preset off, which clamps at DMIN, then T at VTARGET
-    (0, 0, 0x4000, 1200, 10, ((4, 1500, 1500), (4, 1460, 1500), (4, 1420, 1470), (4, 1380, 1420),
-                              (4, 1340, 1380), (4, 1300, 1330), (4, 1260, 1280), (4, 1220, 1240),
-                              (4, 1200, 1230), (4, 1200, 1205), (4, 1200, 1200), (4, 1200, 1200))),
-    # VTARGET moved across T during an update and between samples, with a change of Nd
-    (11185, 0x0800, 0x2000, 1700, 12, ((3, 1600, 1600), (3, 1600, 1750),
-                                       (3, 1600, 1750, ("vtarget", "during", 1500)), (3, 1600, 1750),
-                                       (3, 1600, 1600), (3, 1600, 1450),
-                                       (6, 1600, 1450, ("vtarget", "between", 1700)), (6, 1600, 1750),
-                                       (6, 1600, 1620), (6, 1600, 1600), (6, 1600, 1600), (6, 1600, 1600),
-                                       (6, 1600, 1600), (6, 1600, 1600))),
+    # A ramp down from a pre-charge with the preset off, which clamps at DMIN, then at a lowered
+    # DMAX under a load step, then T at VTARGET
+    (0, 0, 0x4000, 1200, 12, ((4, 1500, 1500), (4, 1460, 1500), (4, 1420, 1470), (4, 1380, 1420),
+                              (4, 1340, 1380), (4, 1300, 1330, ("limits", "between", 0, 0x0600)), (4, 1260, 1180),
+                              (4, 1220, 1150), (4, 1200, 1230, ("limits", "between", 0, 0x4000)), (4, 1200, 1205),
+                              (4, 1200, 1200), (4, 1200, 1200), (4, 1200, 1200), (4, 1200, 1200))),
+    # The same ramp down with the preset on, above a lowered DMAX with the error pointing back,
+    # then frozen at both limits
+    (11185, 0x0800, 0x2000, 1200, 12, ((4, 1500, 1500), (4, 1460, 1462, ("limits", "between", 0x0800, 0x0C00)),
+                                       (4, 1420, 1423), (4, 1380, 1300, ("limits", "between", 0x0800, 0x2000)),
+                                       (4, 1340, 1250), (4, 1300, 1330), (4, 1260, 1360), (4, 1220, 1340),
+                                       (4, 1200, 1210), (4, 1200, 1200), (4, 1200, 1200), (4, 1200, 1200),
+                                       (4, 1200, 1200), (4, 1200, 1200))),
+    # VIN_GAIN taken to 0 in the cycle before the first sample, so it clamps. VTARGET committed
+    # above T during the first update and VIN_GAIN made legal change nothing, nor does Nd.
+    (11185, 0, 0x4000, 1300, 12, ((3, 1500, 1500, ("feedforward", "before", 0), ("vtarget", "during", 1700)),
+                                  (3, 1480, 1560), (3, 1460, 1540), (3, 1440, 1470, ("feedforward", "between", 11185)),
+                                  (3, 1420, 1500), (6, 1400, 1480), (6, 1380, 1300), (6, 1360, 1380),
+                                  (6, 1340, 1340, ("vtarget", "between", 1300)), (6, 1320, 1330), (6, 1300, 1300),
+                                  (6, 1300, 1300), (6, 1300, 1300), (6, 1300, 1300))),
+    # A first sample at VTARGET with the preset off freezes, also once VTARGET is lowered below T,
+    # committed in the cycle before the first sample and again between samples
+    (0, 0x0800, 0x2000, 1400, 10, ((2, 1500, 1500, ("vtarget", "before", 1500)), (2, 1500, 1600), (2, 1500, 1580),
+                                   (2, 1500, 1560, ("vtarget", "between", 1000)), (2, 1450, 1300),
+                                   (2, 1400, 1260), (2, 1300, 1300), (2, 1200, 1250), (2, 1100, 1110),
+                                   (2, 1000, 1010, ("vtarget", "between", 1000)), (2, 1000, 1000),
+                                   (2, 1000, 1000))),
 )
 
 
 def commit_actions(plan, at, actions):
-    """Settings committed 20 cycles before the hand-over at a cycle or 6 cycles after it."""
+    """Settings committed 20 cycles before the hand-over at a cycle, in the cycle before it, or 6
+    cycles after it."""
     for kind, when, *fields in actions:
-        cycle = at + (6 if when == "during" else -20)
+        cycle = at + {"during": 6, "before": -1, "between": -20}[when]
         if kind == "limits":
             plan.set_cfg(cycle, dmin=fields[0], dmax=fields[1])
         elif kind == "vtarget":
             plan.set_vtarget(cycle, fields[0])
-        elif kind == "timing":
-            plan.set_timing(cycle, *fields)
         else:
             plan.set_feedforward(cycle, fields[0])
 
 
 def soft_start_rule(plan, cycle):
-    """Scripted soft starts, then a sample held while VTARGET moves."""
+    """Scripted soft starts, each from a fault."""
     for vin_gain, dmin, dmax, vtarget, soft, steps in SOFT_START_SCRIPTS:
         plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
         plan.set_cfg(cycle + 10, dmin=dmin, dmax=dmax)
@@ -754,60 +817,61 @@ def soft_start_rule(plan, cycle):
             commit_actions(plan, at, actions)
             plan.sample(at, value, target)
         cycle = first + 50 * len(steps) + 50
-
-    # The sample at +3 is held with VTARGET 1700 above its T, so it freezes below DMIN, and must
-    # not see the 1500 committed at +5
-    plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
-    plan.set_cfg(cycle + 10, dmin=0x0800, dmax=0x2000)
-    plan.set_feedforward(cycle + 12, 11185)
-    plan.set_vtarget(cycle + 14, 1700)
-    plan.drive_count(cycle + 20, 2)
-    plan.set_state(cycle + 30, RAIL_SOFT_START)
-    at = cycle + 40
-    plan.sample(at, 1600, 1600)
-    plan.sample(at + 50, 1598, 1600)
-    plan.sample(at + 53, 1750, 1600)
-    plan.set_vtarget(at + 55, 1500)
-    for index in range(2, 6):
-        plan.sample(at + 50 * index, 1600 + (index % 2) * 5, 1600)
-    plan.last_cycle = at + 300
+    plan.last_cycle = cycle
 
 
-# Duty average on an integrator (b0 and a1 of 1.0, so at Nd 12 the duty moves by 4 e), and per
-# sample the driving count, the error and any settings committed around it. VIN_GAIN is legal for
-# the preset only, so every rescale is about A.
+# Duty average on an integrator (b0 and a1 of 1.0, so at Nd 1 the duty moves by 48 e and at Nd 12
+# by 4 e). Per script: VIN_GAIN, boost threshold (None for boost off), outputs in soft start, and
+# per sample the driving count, the error, the V of a rail current 20 cycles before its hand-over
+# (or None) and any settings committed around it. A current as (V, offset) arrives offset cycles
+# before the hand-over. VIN_GAIN is legal for the preset only, so every rescale is about A.
 AVERAGE_SCRIPTS = (
-    # From 4369 on one phase down to 1009, where width 9 holds A, then a fast add to twelve
-    # phases. Widths 15 and 16 at 1745 and 1749, then SKIP 30 above MIN_ON 2 holds A at 2489,
-    # and from the sample after a commit during an update, MIN_ON 16 lowers it again.
-    (11185, ((1, 0, ("feedforward", "during", 0)), (1, -70), (1, 0), (1, 0), (1, 0), (12, 0), (12, 0),
-             (12, -586), (12, 0), (12, 1), (12, 0), (12, 185, ("timing", "between", 2, 30)), (12, 0), (12, 0),
-             (12, 0, ("timing", "during", 16, 4)), (12, 0), (12, 0), (12, 0), (6, 0), (6, 0), (6, 0))),
-    # The preset off, so A starts at 0 and every duty above it raises it, narrow or not
-    (0, ((12, 0), (12, 250), (12, 0), (12, 0), (12, 0), (12, 0), (4, 0), (4, 0), (4, 0))),
+    # From 4369 on one phase down to 1009 (a width of 9), which A learns in soft start with V = 0
+    # and 1. In run it learns before the record, which neither an error of 17 nor -17 sets, then
+    # the record from a steady sample with V = 1. V = 0 holds A from then on, V = 1 moves it, and
+    # a fast add to twelve phases shows it. The currents before the record and the one after it
+    # come 4 cycles and 0 cycles before their samples.
+    (11185, None, 4, ((1, 0, None, ("feedforward", "during", 0)), (1, -70, None), (1, 0, 0), (1, 0, 1),
+                      (1, 0, 0), (1, 17, 1), (1, -17, 1), (1, 0, 0), (1, 16, (1, 4)), (1, -16, (0, 0)), (1, 0, None),
+                      (1, 0, 0), (1, 0, 0), (1, 0, 1), (1, 0, 0), (12, 0, 0), (12, 0, None), (12, 0, None),
+                      (6, 0, None), (6, 0, None), (6, 0, None))),
+    # The preset off, so A starts at 0, with boost above 10 codes: a boosted sample neither moves
+    # A nor sets the record, one at the threshold does both
+    (0, 10, 3, ((12, 0, None), (12, 100, None), (12, 12, 0), (12, 10, 0), (12, -12, 1), (12, 0, 0),
+                (12, -10, 1), (12, 0, 0), (12, -5, 0), (4, 0, 0), (4, 0, None), (4, 0, 1))),
+    # After that V = 1, a restart: the record is cleared with A, and V is 0 again, so the first run
+    # sample, before any current, does not set the record and V = 0 learns
+    (0, None, 1, ((12, 0, None), (12, 3, None), (12, 300, None), (12, 0, 0), (12, 0, 0), (12, -3, 0), (3, 0, 0),
+                  (3, 0, None), (3, 0, None))),
 )
 
 
 def average_rule(plan, cycle):
-    """Scripted soft starts on an integrator written to bank 1."""
+    """Scripted soft starts on an integrator written to bank 1, with boundaries and rail currents
+    that carry V."""
     plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
     plan.write_bank(cycle + 5, 1, [1 << 20, 0, 0, 0, 1 << 20, 0, 0])
-    for vin_gain, steps in AVERAGE_SCRIPTS:
-        plan.set_cfg(cycle + 10, dmin=0, dmax=0x4000, boost_en=0, thr=0, shift=0, droop=0, period=600, bank=1)
+    for vin_gain, threshold, soft, steps in AVERAGE_SCRIPTS:
+        plan.set_cfg(cycle + 10, dmin=0, dmax=0x4000, boost_en=int(threshold is not None), thr=threshold or 0,
+                     shift=0, droop=0, period=600, bank=1)
         plan.set_feedforward(cycle + 12, vin_gain)
-        plan.set_timing(cycle + 14, 16, 4)
         plan.drive_count(cycle + 20, steps[0][0])
         plan.set_state(cycle + 30, RAIL_SOFT_START)
         first = cycle + 40
-        for index, (count, error, *actions) in enumerate(steps):
+        for index, (count, error, current, *actions) in enumerate(steps):
             at = first + 50 * index
             if index and count != steps[index - 1][0]:
                 plan.drive_count(at - 7, count)
-            if index == 2:
+            if index == soft:
                 plan.set_state(at - 25, RAIL_RUN)
+            if current is not None:
+                valley, offset = current if isinstance(current, tuple) else (current, 20)
+                plan.boundary_current(at - offset, 100 + index, valley)
             commit_actions(plan, at, actions)
             plan.sample(at, 1600 - error, 1600)
-        cycle = first + 50 * len(steps) + 50
+        cycle = first + 50 * len(steps) + 30
+        plan.boundary_current(cycle, 100, 1)
+        cycle += 20
         plan.set_state(cycle, RAIL_FAULT, PROT_HICCUP)
     plan.last_cycle = cycle
 
@@ -958,7 +1022,9 @@ def drive(plan, case, first_index, last_index, first, spacing, boundary_offset, 
             current_cycle = cycle + 2
             while any(0 <= c - current_cycle < 4 for c in sample_cycles):
                 current_cycle += 1
-            plan.current(current_cycle, current)
+
+            # V is set for seven boundaries in ten, so both values reach the replay
+            plan.current(current_cycle, current, int(boundaries.index(cycle) % 10 < 7))
         else:
             index = first_index + sample_number
             plan.sample(cycle, case.raw[index], case.target[index])

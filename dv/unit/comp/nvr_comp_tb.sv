@@ -22,7 +22,6 @@ module nvr_comp_tb;
   localparam int EV_DRIVE = 12;
   localparam int EV_FEEDFORWARD = 13;
   localparam int EV_VTARGET = 14;
-  localparam int EV_PWM_TIMING = 15;
   localparam int EV_END = 99;
 
   typedef struct {
@@ -57,6 +56,7 @@ module nvr_comp_tb;
   logic [NUM_RAILS-1:0][VCODE_W-1:0] vsample;
   logic [NUM_RAILS-1:0] rail_current_valid;
   logic signed [NUM_RAILS-1:0][RAIL_CUR_W-1:0] rail_current;
+  logic [NUM_RAILS-1:0] rail_valley;
   logic [NUM_RAILS-1:0][COUNT_W-1:0] drive_count;
   logic [NUM_RAILS-1:0] error_valid;
   logic signed [NUM_RAILS-1:0][ERR_W-1:0] error;
@@ -83,6 +83,7 @@ module nvr_comp_tb;
       .i_vsample           (vsample),
       .i_rail_current_valid(rail_current_valid),
       .i_rail_current      (rail_current),
+      .i_rail_valley       (rail_valley),
       .i_drive_count       (drive_count),
       .o_error_valid       (error_valid),
       .o_error             (error),
@@ -200,6 +201,7 @@ module nvr_comp_tb;
       target[r] = '0;
       vsample[r] = '0;
       rail_current[r] = '0;
+      rail_valley[r] = 1'b0;
       drive_count[r] = COUNT_W'(MAX_PHASES);
       coef[r] = '0;
     end
@@ -232,14 +234,11 @@ module nvr_comp_tb;
       EV_DRIVE: drive_count[r] = COUNT_W'(item.value[0]);
       EV_FEEDFORWARD: rail_cfg[r].vin_gain = VIN_GAIN_W'(item.value[0]);
       EV_VTARGET: rail_cfg[r].vtarget = VCODE_W'(item.value[0]);
-      EV_PWM_TIMING: begin
-        rail_cfg[r].min_on = item.value[0][7:0];
-        rail_cfg[r].skip_threshold = item.value[1][7:0];
-      end
       EV_BOUNDARY: boundary[r] = 1'b1;
       EV_CURRENT: begin
         rail_current_valid[r] = 1'b1;
         rail_current[r] = RAIL_CUR_W'(item.value[0]);
+        rail_valley[r] = item.value[1][0];
       end
       EV_SAMPLE: begin
         vsample_valid[r] = 1'b1;
