@@ -496,12 +496,18 @@ What the model checks
 ~~~~~~~~~~~~~~~~~~~~~
 
 The compensator is checked bit for bit, from the trim of each raw code through the preset of each
-soft start to the traced duty. Where the specification leaves a sample's bank, droop or driving
-count open, the model keeps every filter state (history, last gain and duty average) whose duty
-matches the traced one (up to 64), because a duty held at a clamp often fits several of them, and
-later duties decide. The update start follows the sample hold rule, so held and replaced samples
-and ``OVERRUN`` are predicted without a window, and every duty must be traced exactly 14 or 15
-cycles after its update start.
+soft start to the traced duty. The model makes the choice between clamp and freeze of a soft start
+at its first sample, from that sample and the ``VIN_GAIN`` of its hand-over cycle, and applies it
+to every sample of that soft start. It also derives the valley flag of each period average from
+the captures and the rail's ``V`` at each boundary, and a sample takes the ``V`` of the rail current
+whose droop it uses. ``V`` is left open where a phase's enable or isolation changes within three
+cycles of the boundary or its phase state within two, and where the model cannot tell whether a
+period was skipped. Where the specification leaves a sample's bank, droop or driving count open, or
+the model its ``V``, the model keeps every filter state (history, last gain, duty average and its
+record) whose duty matches the traced one (up to 64), because a duty held at a clamp often fits
+several of them, and later duties decide. The update start follows the sample hold rule, so held and
+replaced samples and ``OVERRUN`` are predicted without a window, and every duty must be traced
+exactly 14 or 15 cycles after its update start.
 
 The rail state, the protection state and the commits are predicted from the ports. OV and UV are
 raised in the hand-over cycle of the deciding sample, against the effective window that the model
@@ -525,6 +531,28 @@ stay off while an unreleased soft start ramps up without a legal ``VIN_GAIN``. T
 release from its own trimmed samples and does not judge the first low side after a release against
 the fall before it. Register reads are checked against the register map, and a share trim must
 read zero while sharing is off or the phase is isolated and otherwise lie within ``BOUND``.
+
+Model self-checks
+~~~~~~~~~~~~~~~~~
+
+``make test-model`` runs ``dv/model/test_model.py`` and the floating-point reference below, and
+checks that the coefficient files and recorded sequences in ``dv/tests/cases`` match their
+generators. The self-checks hold the model to hand calculations from the specification.
+
+On the compensator they cover the arithmetic helpers, the preset and its worked example, the freeze
+in run and in soft start, the clamp of a soft start with the choice taken from its first sample,
+crossed limits, the traced duty with boost, the duty average with its steady test, ``V`` and record,
+the level ``R``, and every change of driving count with its rescale. A plain writing of the steps of
+the interface specification (Compensator arithmetic), kept in the test file, also runs against the
+model over 60 random runs of 60 samples, with random limits, counts, soft-start choices, boost,
+``VIN_GAIN`` and ``V``.
+
+On the trace side they replay short synthetic traces: a clean one that must pass and altered ones
+that must fail, held and replaced samples, register read-back and refusals, the add and shed rule,
+dead phases, skipped periods, the droop timing, the end of a trace and the rail sequencing. The
+valley flags are checked on a small-build rail with low valleys and clipped and skipped periods,
+against a hand-worked ``V`` per boundary. In this revision the self-checks give 288 passed and 0
+failed.
 
 Tolerances
 ~~~~~~~~~~
@@ -617,32 +645,68 @@ Known weaknesses
   start, which the monitor can place only to within ``P/4``, so a pulse lost in a period that
   started with a wide duty goes unreported when the duty drops below ``SKIP`` later. The model does
   not judge the skip decision either.
+* ``V`` is not in the trace, so the model judges the valley flags only through the duty average,
+  which shows in a duty only at a change of gain without a legal ``VIN_GAIN``. A wrong flag in a
+  rail that keeps its driving count or has a legal ``VIN_GAIN`` goes unreported at the top level.
+  The ``nvr_comp`` unit testbench drives ``V`` at its input, so it checks how the compensator uses
+  the flag but not how the flag is derived.
 
 Floating-point reference
 ------------------------
 
-``dv/model/float_ref.py`` steps SciPy ``lfilter`` one sample at a time over every recorded
-sequence. Its state is set with ``lfiltic`` from the history of the fixed-point model, and the same
-saturation, freeze, soft-start clamp, boost and duty clamps are applied in floating point. The new
-error enters as ``e * G(N) / 4096`` without rounding, so the check covers the normalization too.
-Each sequence runs at ``N = 12`` (where ``e' = e``) and at ``N = 4``, and every duty must lie within
-2^-12 of full scale of the reference.
+``dv/model/float_ref.py`` steps SciPy ``lfilter`` one sample at a time over every recorded sequence.
+Its state is set with ``lfiltic`` from the history of the fixed-point model, and the same
+saturation, freeze, boost and duty clamps are applied in floating point. The new error enters as
+``e * G(N) / 4096`` without rounding, so the check covers the normalization too. Each sequence runs
+at ``N = 12`` (where ``e' = e``) and at ``N = 4``, and every duty must lie within 2^-12 of full
+scale of the reference.
 
 Each sequence and count also runs from a preset at 12 V taken from its first sample, starting
-``lfilter`` from ``zi = [Y0, (a2 + a3) Y0, a3 Y0]``. The first element equals the sum of the
-a-terms only when the a-coefficients sum to 1, so the preset start runs on three sets: the
-sequence's own, a leaky one with 10486 (1% of 2^20) taken off ``a1``, and one with ``a3`` moved
-into ``a2``. Further runs change ``N`` from sample to sample and set ``DMIN`` to 0x0800, so outputs
-at a change of gain (the output error at the old gain and the rescale of the history about the
-level ``R``) and frozen outputs are exercised, and there the rescaled histories are held to the
-reference as well as the duties. The script prints how many values it checked and the largest
-deviation at a fixed ``N`` and with ``N`` changing.
+``lfilter`` from ``zi = [Y0, (a2 + a3) Y0, a3 Y0]``. The first element equals the sum of the a-terms
+only when the a-coefficients sum to 1, so the preset start runs on three sets: the sequence's own, a
+leaky one with 10486 (1% of 2^20) taken off ``a1``, and one with ``a3`` moved into ``a2``. Further
+runs change ``N`` from sample to sample and set ``DMIN`` to 0x0800, so outputs at a change of gain
+(the output error at the old gain and the rescale of the history about the level ``R``) and frozen
+outputs are exercised, and there the rescaled histories are held to the reference as well as the
+duties.
+
+In every run that starts with a preset, on or off, the first 50 outputs are handed over in soft
+start. Two further starts commit ``VTARGET`` 100 codes below the recorded target, so that the first
+sample lies above it, as in a ramp down from a pre-charge. With the preset on, those soft-start
+outputs must freeze like any others, and with the preset off (``VIN_GAIN`` 0) the reference clamps
+them, as the fixed-point model does.
+
+The reference also keeps a duty average of its own. It starts from ``d0`` and learns from its own
+steady duties (an error within 16 codes and no boost) under the rule of the interface specification,
+with ``V`` following a fixed pattern of 60 samples at 0, 140 at 1, 200 at 0, 50 at 1 and 90 at 0,
+repeated. A rescale without a legal ``VIN_GAIN`` takes its level from that average, and the average
+is held to 2^-12 of full scale of the fixed-point one.
 
 Where the floating-point output lies within 2^-12 of ``DMIN`` or ``DMAX`` in the direction of its
-error, the reference accepts the frozen and the unfrozen history alike, because the fixed-point
-rounding can decide the freeze either way there. It prints how many outputs were decided the other
-way, and every other output is held to the 2^-12 bound. On the recorded sequences 447 outputs fell
-in that band and none of them was decided the other way.
+error, outside a clamped soft start, the reference accepts the frozen and the unfrozen history
+alike, because the fixed-point rounding can decide the freeze either way there. It counts how many
+outputs were decided the other way, and every other output is held to the bound.
+
+The script prints one line per sequence, start and count, with four decimals, and the totals. The
+five sequences, seven starts and three counts (12, 4 and changing) give 105 runs of 1,400 outputs,
+and five values per output give 735,000 checks. In this revision all of them passed, with these
+largest deviations:
+
+=================  ========================  =====================  =====================
+Value              Bound                     Fixed ``N``            ``N`` changing
+=================  ========================  =====================  =====================
+duty               2^-12                     0.0625 x 2^-12         0.0633 x 2^-12
+history ``y[n]``   2^-12                     0.0000 x 2^-12         0.0015 x 2^-12
+rescaled outputs   2^-12                     0.0000 x 2^-12         0.3119 x 2^-12
+rescaled errors    half an LSB of ``e'``     0.0000 LSB of ``e'``   0.5000 LSB of ``e'``
+duty average       2^-12                     0.0254 x 2^-12         0.0235 x 2^-12
+=================  ========================  =====================  =====================
+
+At a fixed ``N`` the duty is off by at most one LSB of the 16-bit duty (0.0625 x 2^-12). The
+rescaled errors reach their bound, which is the rounding of the rescale itself. Over all runs
+43,840 outputs were frozen and 75 soft-start outputs were clamped, all of them in the ramp downs
+with the preset off. 462 freezes fell within 2^-12 of a limit, and none of them was decided the
+other way in fixed point.
 
 Recorded sequences
 ------------------
@@ -843,25 +907,73 @@ Unit testbenches
 ends with ``N passed, N failed``.
 
 The ``nvr_comp`` testbench replays a stimulus that ``dv/unit/comp/gen_comp_vectors.py`` writes
-together with the duties the model expects. It covers two recorded sequences on rail 0 with droop,
-boost on rail 1, bank swaps with the old bank overwritten as soon as it is free, period commits, a
-fault with a sample that must produce no duty, a new soft start, and bursts of held or replaced
-samples. In the ``boost_at_dmin`` segment rail 0 soft-starts from 0 V on the six-phase set with
-droop on, and the output runs above a slow ramp for about 130 samples, so boost holds the duty at
-``DMIN`` while the history and the droop keep moving. Both rails then run the soft starts of
-``PRESET_CASES``, six samples each, with the first sample in the rail's own slot or in the other
-one: ``VIN_GAIN`` for 12 V and 6 V, 0 with ``DMIN`` 1000, both ends of the legal range and the
-values just outside it, 12 (volts), and ``DMIN`` above ``DMAX``. A last soft start is abandoned
-before its first duty, and the next must preset from its own first sample. Further segments drive
-the history rule of the interface specification (Compensator arithmetic): a change of gain with its
-rescale, changes on outputs 1 and 2 of a soft start, the first with ``Y0`` in the history, frozen
-outputs at ``DMIN`` and at ``DMAX``, a freeze and a change on the same output, crossed limits and a
-``DUTY_LIMIT`` commit between two samples. They run with ``VIN_GAIN`` for 12 V, so that the level
-of a rescale comes from the target, and with the preset off, so that it comes from the duty
-average, which the expected duties carry from its preset load on. A last segment runs 145 samples
-whose driving counts follow one another in every ordered pair of 1 to 12, so every entry of the
-ratio table is read at a change. The testbench runs with rail 1 busy and with rail 1 idle, and the
-rail 0 duty logs must be identical cycle for cycle.
+together with the duties, on-times, raw errors and overrun counts that the model expects. Each
+stimulus line is one event with its cycle, kind, rail and up to eight values, and the testbench
+drives it in that cycle. A rail current event (``EV_CURRENT``) carries the current and the rail's
+valley flag ``V``, which drive ``i_rail_current`` and ``i_rail_valley`` with
+``i_rail_current_valid``. An ``EV_VTARGET`` event sets the rail's committed target and always comes
+with a commit in the same cycle. The committed target is 0 until a segment sets it. The generator
+counts the cases of the history rule and the duty average that the expected outputs reach
+(``RULE_CASES``), and it fails when a run leaves one of them unreached.
+
+The stimulus covers two recorded sequences on rail 0 with droop, boost on rail 1, bank swaps with
+the old bank overwritten as soon as it is free, period commits, a fault with a sample that must
+produce no duty, a new soft start, and bursts of held or replaced samples. In these replays ``V`` is
+set at seven boundaries in ten. Rail 0 keeps its committed target at 0 until the soft-start segments
+below, so its soft starts with the preset off clamp, and the windup sequence, which never leaves
+soft start, reaches both limits under the clamp. Rail 1 commits 4095, above its first sample, so its
+soft starts freeze. In the ``boost_at_dmin`` segment rail 0 soft-starts from 0 V on the six-phase
+set with droop on, and the output runs above a slow ramp for about 130 samples, so boost holds the
+duty at ``DMIN`` while the droop keeps moving. Its first sample lies at the committed target, so the
+history freezes below ``DMIN`` as in any rising soft start.
+
+Both rails then run the soft starts of ``PRESET_CASES``, six samples each, with the first sample in
+the rail's own slot or in the other one: ``VIN_GAIN`` for 12 V and 6 V, 0 with ``DMIN`` 1000, both
+ends of the legal range and the values just outside it, 12 (volts), and ``DMIN`` above ``DMAX``. A
+last soft start is abandoned before its first duty, and the next must preset from its own first
+sample.
+
+Further segments drive the history rule of the interface specification (Compensator arithmetic): a
+change of gain with its rescale, changes on outputs 1 and 2 of a soft start, the first with ``Y0``
+in the history, frozen outputs at ``DMIN`` and at ``DMAX``, a freeze and a change on the same
+output, crossed limits and a ``DUTY_LIMIT`` commit between two samples. They run with ``VIN_GAIN``
+for 12 V, so that the level of a rescale comes from the target, and with the preset off, so that it
+comes from the duty average, which the expected duties carry from its preset load on. A segment of
+145 samples then has driving counts that follow one another in every ordered pair of 1 to 12, so
+every entry of the ratio table is read at a change.
+
+Five scripted soft starts, each from a fault, drive the choice between clamp and freeze:
+
+* a rising ramp with the preset on that lags and then overtakes the target, with ``DMAX`` lowered
+  and raised between samples and ``T`` reaching ``VTARGET`` and one code above it, which freezes
+* a ramp down from a pre-charge with the preset off, which clamps at ``DMIN`` and then at a lowered
+  ``DMAX`` under a load step
+* the same ramp down with the preset on, which freezes at both limits, and whose output above a
+  lowered ``DMAX`` with the error pointing back enters unclamped
+* a soft start whose ``VIN_GAIN`` is taken to 0 in the cycle before its first sample, so that it
+  clamps, and which keeps clamping after ``VTARGET`` is committed above its first sample during the
+  first update, after ``VIN_GAIN`` is made legal and after a change of ``Nd``
+* a first sample equal to a ``VTARGET`` committed in the cycle before it, with the preset off, which
+  freezes and keeps freezing once ``VTARGET`` is lowered below it
+
+Three more soft starts run on an integrator in bank 1 and drive the duty average. ``VIN_GAIN`` is
+legal at most for the first sample, so every rescale is about ``A`` and shows it in the duty. A
+sample can follow a boundary whose rail current arrives 20 or 4 cycles before its hand-over, so that
+the sample takes the new ``V``, or in its hand-over cycle, so that it still takes the ``V`` before.
+The scripts cover:
+
+* learning in soft start with ``V`` at 0 and at 1, and in run before the record, which errors of 17
+  and -17 codes do not set
+* the record set by a steady run sample with ``V = 1``, after which ``V = 0`` holds ``A`` and
+  ``V = 1`` moves it, shown by a fast add from one phase to twelve
+* errors of 16 and -16 codes, which move ``A``
+* boost with a threshold of 10 codes, where a boosted sample neither moves ``A`` nor sets the record
+  and one at the threshold does both
+* a restart, which clears ``A``, the record and ``V``, so that the first run samples learn with
+  ``V = 0``
+
+The testbench runs with rail 1 busy and with rail 1 idle, and the rail 0 duty logs must be identical
+cycle for cycle.
 
 The ``nvr_dpwm`` testbench drives scripted segments and logs every output edge, period start and
 shed, and ``dv/unit/dpwm/check_dpwm.py`` checks the log against the modulator rules from an
