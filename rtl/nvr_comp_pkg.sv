@@ -71,7 +71,7 @@ package nvr_comp_pkg;
     logic [COUNT_W-1:0]       count;
     logic [VCODE_W-1:0]       vsample;
     logic [VIN_GAIN_W-1:0]    vin_gain;
-    logic                     soft_start;
+    logic                     valley;
     logic [DUTY_W-1:0]        duty_min;
     logic [DUTY_W-1:0]        duty_max;
     logic                     boost_enable;

@@ -3,7 +3,7 @@
 // An accepted sample starts an update as soon as the rail is free and otherwise waits in a
 // one-deep hold. The update scales its error at the gain of the output before for b0 and at its
 // own gain for the history, then issues b0 f[n] and the six terms of the next partial sum, one per
-// own MAC slot. The duty comes from the clamped output, while in run the history takes the output
+// own MAC slot. The duty comes from the clamped output, while the history takes the output
 // unclamped, or the partial sum when the output lies beyond a limit in the direction of its error.
 // At a change of gain a small pipeline of the rail's own rescales the history about a level R
 // before each value is read again.
@@ -27,6 +27,7 @@ module nvr_comp_rail
     input  logic        [   COUNT_W-1:0] i_drive_count,
     input  logic                         i_rail_current_valid,
     input  logic signed [RAIL_CUR_W-1:0] i_rail_current,
+    input  logic                         i_rail_valley,
     output logic                         o_issue_valid,
     output mac_op_e                      o_issue_op,
     output coef_t                        o_issue_coef,
@@ -61,8 +62,9 @@ module nvr_comp_rail
                 && (i_prot_state == PROT_NORMAL);
   assign o_flush = !accept;
 
-  // Droop
+  // Droop and the valley flag of its current
   logic [VCODE_W-1:0] droop;
+  logic               valley;
 
   nvr_comp_droop u_droop (
       .i_clk          (i_clk),
@@ -70,8 +72,10 @@ module nvr_comp_rail
       .i_clear        (!accept),
       .i_current_valid(i_rail_current_valid),
       .i_current      (i_rail_current),
+      .i_valley       (i_rail_valley),
       .i_load_line    (i_rail_cfg.droop),
-      .o_droop        (droop)
+      .o_droop        (droop),
+      .o_valley       (valley)
   );
 
   // Error, latched with the sample, gain, count and settings it will be computed with
@@ -100,7 +104,7 @@ module nvr_comp_rail
     sample.count           = count;
     sample.vsample         = i_vsample;
     sample.vin_gain        = preset_gain(i_rail_cfg.vin_gain);
-    sample.soft_start      = i_rail_state == RAIL_SOFT_START;
+    sample.valley          = valley;
     sample.duty_min        = i_rail_cfg.duty_min;
     sample.duty_max        = i_rail_cfg.duty_max;
     sample.boost_enable    = i_rail_cfg.boost_enable;
@@ -396,7 +400,7 @@ module nvr_comp_rail
   assign preset_raw = DUTY_W'((PRESET_PRODUCT_W'(preset_pair_r[0])
       + (PRESET_PRODUCT_W'(preset_pair_r[1]) << (2 * PRESET_SLICE_W))) >> VIN_GAIN_FRAC);
 
-  // Same order as the history clamp, so crossed limits give DMAX
+  // Same order as the output clamp, so crossed limits give DMAX
   always_comb begin
     if (preset_raw_r < cur_r.duty_min) begin
       preset_duty = (cur_r.duty_min > cur_r.duty_max) ? cur_r.duty_max : cur_r.duty_min;
@@ -611,9 +615,9 @@ module nvr_comp_rail
   // Both clamps are min(max(x, lo), hi). We compare x with both limits and the limits with each
   // other in parallel rather than clamping twice in series, which would not fit one cycle.
   //
-  // The duty always takes the clamped output. In run the history takes the output as it is,
-  // unless it lies beyond a limit in the direction of f, and then the partial, which still holds
-  // p[n] in this cycle. Soft start and crossed limits keep the clamped output in the history.
+  // The duty always takes the clamped output. The history takes the output as it is, unless it
+  // lies beyond a limit in the direction of f, and then the partial, which still holds p[n] in this
+  // cycle. Crossed limits put hi in the history.
   logic signed [     ACC_W-1:0] y_min;
   logic signed [     ACC_W-1:0] y_max;
   logic                         limits_crossed;
@@ -649,12 +653,12 @@ module nvr_comp_rail
     end
   end
 
-  assign freeze = !limits_crossed && !cur_r.soft_start
+  assign freeze = !limits_crossed
                && ((below_min && error_negative) || (above_max && error_positive));
 
   always_comb begin
-    if (limits_crossed || cur_r.soft_start) begin
-      history_nxt = y_nxt;
+    if (limits_crossed) begin
+      history_nxt = y_max;
     end else if (freeze) begin
       history_nxt = partial_r;
     end else begin
@@ -853,6 +857,10 @@ module nvr_comp_rail
   assign rescale_write_dest = rescale_dest_r[RESCALE_STAGES-1];
 
   // Duty average, A += ((d << 10) - A) >>> 8 in two steps from the traced duty
+  //
+  // A duty pulls the average down only when its sample carries the valley flag, because at light
+  // load the stages apply more than the traced duty. A duty equal to A moves nothing, so the sign
+  // of the difference is enough to tell a rise.
   localparam int AVERAGE_STEP_W = AVERAGE_W + 1 - AVERAGE_SHIFT;
 
   logic signed [       AVERAGE_W:0] average_diff;
@@ -867,7 +875,7 @@ module nvr_comp_rail
       average_step_valid_r <= 1'b0;
       average_step_r       <= '0;
     end else begin
-      average_step_valid_r <= duty_valid_r;
+      average_step_valid_r <= duty_valid_r && (cur_r.valley || !average_diff[AVERAGE_W]);
       if (duty_valid_r) begin
         average_step_r <= AVERAGE_STEP_W'(average_diff >>> AVERAGE_SHIFT);
       end
@@ -1414,12 +1422,10 @@ module nvr_comp_rail
     check_lo = longint'(cur_r.duty_min) * (longint'(1) << DUTY_SHIFT);
     check_hi = longint'(cur_r.duty_max) * (longint'(1) << DUTY_SHIFT);
     check_f = longint'(output_error);
-    check_frozen = (cur_r.duty_min <= cur_r.duty_max) && !cur_r.soft_start
+    check_frozen = (cur_r.duty_min <= cur_r.duty_max)
         && (((check_u < check_lo) && (check_f < 0)) || ((check_u > check_hi) && (check_f > 0)));
     if (cur_r.duty_min > cur_r.duty_max) begin
       check_history = check_hi;
-    end else if (cur_r.soft_start) begin
-      check_history = (check_u < check_lo) ? check_lo : ((check_u > check_hi) ? check_hi : check_u);
     end else if (check_frozen) begin
       check_history = longint'(check_partial_r);
     end else begin
@@ -1493,12 +1499,16 @@ module nvr_comp_rail
   a_frozen_error :
   assert property (p_frozen_error);
 
-  // Level of every update after the first, from T - D of its own hand-over, and the duty average
+  // Level of every update after the first, from T - D of its own hand-over, and the duty average,
+  // which falls only with the valley flag of that hand-over
   longint check_hand_level;
   longint check_hold_level_r;
   longint check_start_level_r;
+  logic   check_hold_valley_r;
+  logic   check_start_valley_r;
   longint check_level_code;
   longint check_level;
+  logic   check_average_moves;
   longint check_average;
 
   assign check_hand_level = longint'(i_target) - longint'(droop);
@@ -1506,36 +1516,46 @@ module nvr_comp_rail
 
   always_ff @(posedge i_clk) begin
     if (sample_in && (hold_valid_r || active_r)) begin
-      check_hold_level_r <= check_hand_level;
+      check_hold_level_r  <= check_hand_level;
+      check_hold_valley_r <= valley;
     end
     if (start) begin
-      check_start_level_r <= hold_valid_r ? check_hold_level_r : check_hand_level;
+      check_start_level_r  <= hold_valid_r ? check_hold_level_r : check_hand_level;
+      check_start_valley_r <= hold_valid_r ? check_hold_valley_r : valley;
     end
   end
 
   assign check_level = (cur_r.vin_gain != '0)
       ? ((check_level_code * longint'(cur_r.vin_gain)) >>> VIN_GAIN_FRAC) <<< DUTY_SHIFT
       : longint'(average_r) <<< LEVEL_SHIFT;
-  assign check_average = longint'(average_r)
+  assign check_average_moves = check_start_valley_r
+      || ((longint'(duty_r) <<< AVERAGE_FRAC) > longint'(average_r));
+  assign check_average = !check_average_moves ? longint'(average_r) : longint'(average_r)
       + (((longint'(duty_r) <<< AVERAGE_FRAC) - longint'(average_r)) >>> AVERAGE_SHIFT);
 
   logic         check_level_valid_r;
   longint       check_level_r;
   logic   [1:0] check_average_valid_r;
   longint       check_average_r;
+  logic         check_valley_r;
+  longint       check_average_before_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
-      check_level_valid_r   <= 1'b0;
-      check_level_r         <= '0;
-      check_average_valid_r <= '0;
-      check_average_r       <= '0;
+      check_level_valid_r    <= 1'b0;
+      check_level_r          <= '0;
+      check_average_valid_r  <= '0;
+      check_average_r        <= '0;
+      check_valley_r         <= 1'b0;
+      check_average_before_r <= '0;
     end else begin
       check_level_valid_r   <= level_done;
       check_level_r         <= check_level;
       check_average_valid_r <= {check_average_valid_r[0], duty_valid_r};
       if (duty_valid_r) begin
-        check_average_r <= check_average;
+        check_average_r        <= check_average;
+        check_valley_r         <= check_start_valley_r;
+        check_average_before_r <= longint'(average_r);
       end
     end
   end
@@ -1553,6 +1573,13 @@ module nvr_comp_rail
   endproperty
   a_average_update :
   assert property (p_average_update);
+
+  property p_average_no_fall;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    check_average_valid_r[1] && !check_valley_r |-> longint'(average_r) >= check_average_before_r;
+  endproperty
+  a_average_no_fall :
+  assert property (p_average_no_fall);
 
   property p_average_preset;
     @(posedge i_clk) disable iff (!i_rst_n)

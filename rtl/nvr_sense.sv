@@ -60,7 +60,8 @@ module nvr_sense
     output logic        [NUM_PHASES-1:0]                 o_iadc_timeout,
     output logic        [NUM_PHASES-1:0]                 o_lone_dead,
     output logic        [ NUM_RAILS-1:0]                 o_rail_current_valid,
-    output logic signed [ NUM_RAILS-1:0][RAIL_CUR_W-1:0] o_rail_current
+    output logic signed [ NUM_RAILS-1:0][RAIL_CUR_W-1:0] o_rail_current,
+    output logic        [ NUM_RAILS-1:0]                 o_rail_valley
 );
 
   logic [NUM_PHASES-1:0][ ICODE_W-1:0] zero;
@@ -68,6 +69,7 @@ module nvr_sense
   logic [ NUM_RAILS-1:0][PERIOD_W-1:0] period;
   logic [ NUM_RAILS-1:0]               crowbar;
   logic [ NUM_RAILS-1:0]               summed_valid;
+  logic [ NUM_RAILS-1:0]               summed_valley;
   logic [ NUM_RAILS-1:0]               run_kept_r;
 
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_trim
@@ -135,7 +137,8 @@ module nvr_sense
       .o_iadc_timeout      (o_iadc_timeout),
       .o_lone_dead         (o_lone_dead),
       .o_rail_current_valid(summed_valid),
-      .o_rail_current      (o_rail_current)
+      .o_rail_current      (o_rail_current),
+      .o_rail_valley       (summed_valley)
   );
 
   // A rail current still in the adder tree when its rail turns off is dropped, so that a restart
@@ -156,5 +159,6 @@ module nvr_sense
   end
 
   assign o_rail_current_valid = summed_valid & run_kept_r;
+  assign o_rail_valley        = summed_valley & run_kept_r;
 
 endmodule

@@ -4,7 +4,9 @@
 // its own request slot. One trim multiplier serves all phases on a fixed 16-cycle round, phase p
 // owning round cycle p whether or not it has a request, so no phase or rail ever waits for
 // another. The result is written back as the phase's latest average three cycles after its slot,
-// and each rail sums the averages of its active and shedding phases at its own boundary. For the
+// and each rail sums the averages of its active and shedding phases at its own boundary. Each
+// average carries a flag that its valley lay above the zero offset, and the rail sum is marked when
+// every driving phase has the flag. For the
 // dead-phase rule every active phase also keeps which side of a clip its latest period was on,
 // and each strobe is marked lone when it clips while all active peers of its rail read the other
 // side.
@@ -51,7 +53,8 @@ module nvr_sense_current
 
     // Rail current
     output logic        [NUM_RAILS-1:0]                 o_rail_current_valid,
-    output logic signed [NUM_RAILS-1:0][RAIL_CUR_W-1:0] o_rail_current
+    output logic signed [NUM_RAILS-1:0][RAIL_CUR_W-1:0] o_rail_current,
+    output logic        [NUM_RAILS-1:0]                 o_rail_valley
 );
 
   localparam int ROUND_LEN = 1 << PHASE_IDX_W;
@@ -87,6 +90,7 @@ module nvr_sense_current
   logic        [ NUM_PHASES-1:0]              request_r;
   logic        [ NUM_PHASES-1:0][ DIFF_W-1:0] request_diff_r;
   logic        [ NUM_PHASES-1:0]              request_clipped_r;
+  logic        [ NUM_PHASES-1:0]              request_valley_r;
   logic        [ NUM_PHASES-1:0][IGAIN_W-1:0] request_gain_r;
   logic        [ NUM_PHASES-1:0]              issue;
 
@@ -94,6 +98,7 @@ module nvr_sense_current
   logic        [  ROUND_LEN-1:0]              slot_request;
   logic        [  ROUND_LEN-1:0][ DIFF_W-1:0] slot_diff;
   logic        [  ROUND_LEN-1:0]              slot_clipped;
+  logic        [  ROUND_LEN-1:0]              slot_valley;
   logic        [  ROUND_LEN-1:0][IGAIN_W-1:0] slot_gain;
   logic        [PHASE_IDX_W-1:0]              round_r;
 
@@ -101,11 +106,13 @@ module nvr_sense_current
   logic                                       operand_valid_r;
   logic        [PHASE_IDX_W-1:0]              operand_phase_r;
   logic                                       operand_clipped_r;
+  logic                                       operand_valley_r;
   logic signed [     DIFF_W-1:0]              operand_diff_r;
   logic        [    IGAIN_W-1:0]              operand_gain_r;
   logic                                       part_valid_r;
   logic        [PHASE_IDX_W-1:0]              part_phase_r;
   logic                                       part_clipped_r;
+  logic                                       part_valley_r;
   logic signed [     PART_W-1:0]              part_low_r;
   logic signed [     PART_W-1:0]              part_high_r;
   logic signed [     PART_W-1:0]              part_low_nxt;
@@ -118,6 +125,7 @@ module nvr_sense_current
   logic        [ NUM_PHASES-1:0]              avg_valid_r;
   logic        [ NUM_PHASES-1:0]              avg_clipped_r;
   logic        [ NUM_PHASES-1:0][  CUR_W-1:0] avg_r;
+  logic        [ NUM_PHASES-1:0]              valley_flag_r;
 
   // Per-phase captures
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_capture
@@ -178,6 +186,7 @@ module nvr_sense_current
       request_r         <= '0;
       request_diff_r    <= '0;
       request_clipped_r <= '0;
+      request_valley_r  <= '0;
       request_gain_r    <= '0;
     end else begin
       for (int phase = 0; phase < NUM_PHASES; phase++) begin
@@ -186,6 +195,7 @@ module nvr_sense_current
           request_diff_r[phase] <= DIFF_W'(o_capture_valley[phase]) +
               DIFF_W'(o_capture_peak[phase]) - {1'b0, i_zero[phase], 1'b0};
           request_clipped_r[phase] <= capture_clipped[phase];
+          request_valley_r[phase] <= o_capture_valley[phase] > i_zero[phase];
           request_gain_r[phase] <= i_gain[phase];
         end else if (issue[phase]) begin
           request_r[phase] <= 1'b0;
@@ -199,11 +209,13 @@ module nvr_sense_current
       assign slot_request[slot] = request_r[slot];
       assign slot_diff[slot]    = request_diff_r[slot];
       assign slot_clipped[slot] = request_clipped_r[slot];
+      assign slot_valley[slot]  = request_valley_r[slot];
       assign slot_gain[slot]    = request_gain_r[slot];
     end else begin : g_idle
       assign slot_request[slot] = 1'b0;
       assign slot_diff[slot]    = '0;
       assign slot_clipped[slot] = 1'b0;
+      assign slot_valley[slot]  = 1'b0;
       assign slot_gain[slot]    = '0;
     end
   end
@@ -226,11 +238,13 @@ module nvr_sense_current
       operand_valid_r   <= 1'b0;
       operand_phase_r   <= '0;
       operand_clipped_r <= 1'b0;
+      operand_valley_r  <= 1'b0;
       operand_diff_r    <= '0;
       operand_gain_r    <= '0;
       part_valid_r      <= 1'b0;
       part_phase_r      <= '0;
       part_clipped_r    <= 1'b0;
+      part_valley_r     <= 1'b0;
       part_low_r        <= '0;
       part_high_r       <= '0;
     end else begin
@@ -238,23 +252,26 @@ module nvr_sense_current
       operand_valid_r   <= slot_request[round_r];
       operand_phase_r   <= round_r;
       operand_clipped_r <= slot_clipped[round_r];
+      operand_valley_r  <= slot_valley[round_r];
       operand_diff_r    <= $signed(slot_diff[round_r]);
       operand_gain_r    <= slot_gain[round_r];
       part_valid_r      <= operand_valid_r;
       part_phase_r      <= operand_phase_r;
       part_clipped_r    <= operand_clipped_r;
+      part_valley_r     <= operand_valley_r;
       part_low_r        <= part_low_nxt;
       part_high_r       <= part_high_nxt;
     end
   end
 
-  // Averages, cleared when a phase starts driving
+  // Averages and valley flags, cleared when a phase starts driving. A clipped period keeps both.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       driven_r      <= '0;
       avg_valid_r   <= '0;
       avg_clipped_r <= '0;
       avg_r         <= '0;
+      valley_flag_r <= '0;
     end else begin
       driven_r      <= driven;
       avg_valid_r   <= writeback;
@@ -262,10 +279,12 @@ module nvr_sense_current
       for (int phase = 0; phase < NUM_PHASES; phase++) begin
         if (writeback[phase]) begin
           if (!part_clipped_r) begin
-            avg_r[phase] <= average;
+            avg_r[phase]         <= average;
+            valley_flag_r[phase] <= part_valley_r;
           end
         end else if (driven[phase] && !driven_r[phase]) begin
-          avg_r[phase] <= '0;
+          avg_r[phase]         <= '0;
+          valley_flag_r[phase] <= 1'b0;
         end
       end
     end
@@ -312,13 +331,21 @@ module nvr_sense_current
 
   // Rail sums over active and shedding phases
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
+    logic [NUM_PHASES-1:0] driving;
     logic [NUM_PHASES-1:0] summed;
+    logic [NUM_PHASES-1:0] valley_seen;
+    logic                  valley_all;
 
     for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_include
-      // Skip the first driven cycle, where the old average is not cleared yet
-      assign summed[phase] = (i_phase_rail[phase] == RAIL_IDX_W'(rail)) && driven_r[phase] &&
+      assign driving[phase] = (i_phase_rail[phase] == RAIL_IDX_W'(rail)) &&
           ((i_phase_state[phase] == PHASE_ACTIVE) || (i_phase_state[phase] == PHASE_SHED));
     end
+
+    // Skip the first driven cycle, where the old average and flag are not cleared yet. A phase in
+    // that cycle still counts against the valley flag, as a phase without one.
+    assign summed      = driving & driven_r;
+    assign valley_seen = valley_flag_r & driven_r;
+    assign valley_all  = (driving != '0) && ((driving & ~valley_seen) == '0);
 
     nvr_sense_rail_sum #(
         .NUM_PHASES(NUM_PHASES)
@@ -328,8 +355,10 @@ module nvr_sense_current
         .i_boundary          (i_boundary[rail]),
         .i_include           (summed),
         .i_phase_avg         (avg_r),
+        .i_valley            (valley_all),
         .o_rail_current_valid(o_rail_current_valid[rail]),
-        .o_rail_current      (o_rail_current[rail])
+        .o_rail_current      (o_rail_current[rail]),
+        .o_rail_valley       (o_rail_valley[rail])
     );
   end
 
@@ -367,6 +396,19 @@ module nvr_sense_current
         (since_reset_r >= 3'd3) && o_phase_avg_valid[phase] |-> $past(
         issue[phase] && request_r[phase], 3
     ));
+
+    // The valley flag moves only with an average that is written, or at a restart to zero
+    a_valley_flag_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (since_reset_r >= 3'd1) && (valley_flag_r[phase] != $past(
+        valley_flag_r[phase]
+    )) |-> $past(
+        (writeback[phase] && !part_clipped_r) || (driven[phase] && !driven_r[phase])
+    ));
+
+    a_valley_flag_restart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        driven[phase] && !driven_r[phase] && !writeback[phase] |=> !valley_flag_r[phase]);
   end
 `endif
 

@@ -87,6 +87,7 @@ module nvr_top
   logic         [NUM_PHASES-1:0]                 lone_dead;
   logic         [ NUM_RAILS-1:0]                 rail_current_valid;
   logic signed  [ NUM_RAILS-1:0][RAIL_CUR_W-1:0] rail_current;
+  logic         [ NUM_RAILS-1:0]                 rail_valley;
 
   // Compensator
   logic         [ NUM_RAILS-1:0][  ONTIME_W-1:0] ontime;
@@ -237,7 +238,8 @@ module nvr_top
       .o_iadc_timeout      (iadc_timeout),
       .o_lone_dead         (lone_dead),
       .o_rail_current_valid(rail_current_valid),
-      .o_rail_current      (rail_current)
+      .o_rail_current      (rail_current),
+      .o_rail_valley       (rail_valley)
   );
 
   // Compensator and shared MAC
@@ -257,6 +259,7 @@ module nvr_top
       .i_vsample           (vsample),
       .i_rail_current_valid(rail_current_valid),
       .i_rail_current      (rail_current),
+      .i_rail_valley       (rail_valley),
       .i_drive_count       (drive_count),
       .o_error_valid       (error_valid),
       .o_error             (error),
