@@ -40,6 +40,9 @@ package nvr_comp_pkg;
   localparam int AVERAGE_SHIFT = 8;
   localparam int LEVEL_SHIFT = DUTY_SHIFT - AVERAGE_FRAC;
 
+  // Largest error magnitude, in codes, of a sample whose duty the average may take
+  localparam int STEADY_ERROR = 16;
+
   // Schedule in update steps. Step 0 is the first own slot after the start cycle, one cycle after
   // a start in the other rail's slot and two after one in an own slot. The output error of the
   // first normalization pass is ready at step 2, the b0 issue, or one cycle earlier, and the
@@ -72,6 +75,8 @@ package nvr_comp_pkg;
     logic [VCODE_W-1:0]       vsample;
     logic [VIN_GAIN_W-1:0]    vin_gain;
     logic                     valley;
+    logic                     soft_start;
+    logic                     clamp;
     logic [DUTY_W-1:0]        duty_min;
     logic [DUTY_W-1:0]        duty_max;
     logic                     boost_enable;

@@ -83,6 +83,10 @@ module nvr_comp_rail
   logic                          error_fits;
   logic         [    GAIN_W-1:0] gain;
   logic         [   COUNT_W-1:0] count;
+  logic                          soft_start;
+  logic                          clamp;
+  logic                          clamp_chosen_r;
+  logic                          clamp_kept_r;
   comp_sample_t                  sample;
 
   assign error_calc = ERR_CALC_W'(i_target) - ERR_CALC_W'(droop) - ERR_CALC_W'(i_vsample);
@@ -99,12 +103,31 @@ module nvr_comp_rail
     end
   end
 
+  // A soft start ramping down from above VTARGET with the preset off keeps the clamp. The first
+  // sample decides, and its choice holds to the end of the soft start.
+  assign soft_start = i_rail_state == RAIL_SOFT_START;
+  assign clamp = clamp_chosen_r ? clamp_kept_r : (preset_gain(
+      i_rail_cfg.vin_gain
+  ) == '0) && (i_vsample > i_rail_cfg.vtarget);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      clamp_chosen_r <= 1'b0;
+      clamp_kept_r   <= 1'b0;
+    end else if (i_vsample_valid && !clamp_chosen_r) begin
+      clamp_chosen_r <= 1'b1;
+      clamp_kept_r   <= clamp;
+    end
+  end
+
   always_comb begin
     sample.gain            = gain;
     sample.count           = count;
     sample.vsample         = i_vsample;
     sample.vin_gain        = preset_gain(i_rail_cfg.vin_gain);
     sample.valley          = valley;
+    sample.soft_start      = soft_start;
+    sample.clamp           = soft_start && clamp;
     sample.duty_min        = i_rail_cfg.duty_min;
     sample.duty_max        = i_rail_cfg.duty_max;
     sample.boost_enable    = i_rail_cfg.boost_enable;
@@ -581,6 +604,7 @@ module nvr_comp_rail
   logic        [    SHIFTED_W-1:0] boost_shifted;
   logic        [      BOOST_W-2:0] boost_mag;
   logic signed [      BOOST_W-1:0] boost_r;
+  logic                            error_small_r;
 
   assign error_wide = MAG_W'(cur_r.error);
   assign error_mag = error_wide[MAG_W-1] ? MAG_W'(-error_wide) : MAG_W'(error_wide);
@@ -595,11 +619,13 @@ module nvr_comp_rail
       boost_negative_r <= 1'b0;
       boost_shift_r    <= '0;
       boost_r          <= '0;
+      error_small_r    <= 1'b0;
     end else begin
       boost_over_r     <= error_mag - MAG_W'(cur_r.boost_threshold);
       boost_on_r       <= cur_r.boost_enable && (error_mag > MAG_W'(cur_r.boost_threshold));
       boost_negative_r <= cur_r.error[ERR_W-1];
       boost_shift_r    <= cur_r.boost_shift;
+      error_small_r    <= error_mag <= MAG_W'(STEADY_ERROR);
       if (!boost_on_r) begin
         boost_r <= '0;
       end else if (boost_negative_r) begin
@@ -617,7 +643,7 @@ module nvr_comp_rail
   //
   // The duty always takes the clamped output. The history takes the output as it is, unless it
   // lies beyond a limit in the direction of f, and then the partial, which still holds p[n] in this
-  // cycle. Crossed limits put hi in the history.
+  // cycle. Crossed limits and a clamped soft start keep the clamped output in the history.
   logic signed [     ACC_W-1:0] y_min;
   logic signed [     ACC_W-1:0] y_max;
   logic                         limits_crossed;
@@ -653,12 +679,12 @@ module nvr_comp_rail
     end
   end
 
-  assign freeze = !limits_crossed
+  assign freeze = !limits_crossed && !cur_r.clamp
                && ((below_min && error_negative) || (above_max && error_positive));
 
   always_comb begin
-    if (limits_crossed) begin
-      history_nxt = y_max;
+    if (limits_crossed || cur_r.clamp) begin
+      history_nxt = y_nxt;
     end else if (freeze) begin
       history_nxt = partial_r;
     end else begin
@@ -858,26 +884,34 @@ module nvr_comp_rail
 
   // Duty average, A += ((d << 10) - A) >>> 8 in two steps from the traced duty
   //
-  // A duty pulls the average down only when its sample carries the valley flag, because at light
-  // load the stages apply more than the traced duty. A duty equal to A moves nothing, so the sign
-  // of the difference is enough to tell a rise.
+  // Only the duty of a steady sample, near the target and without boost, moves the average. Once
+  // the rail has traced such a duty in run with the valley flag set, a run sample needs the flag,
+  // because at light load the stages apply more than the traced duty.
   localparam int AVERAGE_STEP_W = AVERAGE_W + 1 - AVERAGE_SHIFT;
 
   logic signed [       AVERAGE_W:0] average_diff;
+  logic                             steady;
+  logic                             loaded_r;
   logic                             average_step_valid_r;
   logic signed [AVERAGE_STEP_W-1:0] average_step_r;
 
   assign average_diff = $signed({1'b0, duty_r, {AVERAGE_FRAC{1'b0}}}) - $signed({1'b0, average_r});
+  assign steady = error_small_r && (boost_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
       average_r            <= '0;
+      loaded_r             <= 1'b0;
       average_step_valid_r <= 1'b0;
       average_step_r       <= '0;
     end else begin
-      average_step_valid_r <= duty_valid_r && (cur_r.valley || !average_diff[AVERAGE_W]);
+      average_step_valid_r <= duty_valid_r && steady
+                           && (cur_r.soft_start || cur_r.valley || !loaded_r);
       if (duty_valid_r) begin
         average_step_r <= AVERAGE_STEP_W'(average_diff >>> AVERAGE_SHIFT);
+      end
+      if (duty_valid_r && steady && !cur_r.soft_start && cur_r.valley) begin
+        loaded_r <= 1'b1;
       end
       if (preset_done) begin
         average_r <= {preset_duty, {AVERAGE_FRAC{1'b0}}};
@@ -1405,6 +1439,67 @@ module nvr_comp_rail
   a_history_error_value :
   assert property (p_history_error_value);
 
+  // Facts of each hand-over, carried through the hold to the start of its update
+  logic   check_first_r;
+  logic   check_choice_r;
+  logic   check_preset_off;
+  logic   check_hand_soft;
+  logic   check_hand_clamp;
+  longint check_hand_level;
+  logic   check_hold_soft_r;
+  logic   check_hold_clamp_r;
+  logic   check_hold_valley_r;
+  longint check_hold_level_r;
+  logic   check_start_soft_r;
+  logic   check_start_clamp_r;
+  logic   check_start_valley_r;
+  longint check_start_level_r;
+
+  assign check_hand_soft = i_rail_state == RAIL_SOFT_START;
+  assign check_preset_off = (i_rail_cfg.vin_gain < VIN_GAIN_W'(VIN_GAIN_MIN))
+      || (i_rail_cfg.vin_gain > VIN_GAIN_W'(VIN_GAIN_MAX));
+  assign check_hand_clamp = check_hand_soft
+      && (check_first_r ? check_preset_off && (i_vsample > i_rail_cfg.vtarget) : check_choice_r);
+  assign check_hand_level = longint'(i_target) - longint'(droop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accept) begin
+      check_first_r  <= 1'b1;
+      check_choice_r <= 1'b0;
+    end else if (sample_in && check_first_r) begin
+      check_first_r  <= 1'b0;
+      check_choice_r <= check_hand_clamp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sample_in && (hold_valid_r || active_r)) begin
+      check_hold_soft_r   <= check_hand_soft;
+      check_hold_clamp_r  <= check_hand_clamp;
+      check_hold_valley_r <= valley;
+      check_hold_level_r  <= check_hand_level;
+    end
+    if (start) begin
+      check_start_soft_r   <= hold_valid_r ? check_hold_soft_r : check_hand_soft;
+      check_start_clamp_r  <= hold_valid_r ? check_hold_clamp_r : check_hand_clamp;
+      check_start_valley_r <= hold_valid_r ? check_hold_valley_r : valley;
+      check_start_level_r  <= hold_valid_r ? check_hold_level_r : check_hand_level;
+    end
+  end
+
+  // Only a soft start clamps, and the choice of its first sample holds for all of them
+  property p_clamp_soft_start;
+    @(posedge i_clk) disable iff (!i_rst_n) start |=> !cur_r.clamp || cur_r.soft_start;
+  endproperty
+  a_clamp_soft_start :
+  assert property (p_clamp_soft_start);
+
+  property p_clamp_choice;
+    @(posedge i_clk) disable iff (!i_rst_n) start |=> cur_r.clamp == check_start_clamp_r;
+  endproperty
+  a_clamp_choice :
+  assert property (p_clamp_choice);
+
   // History of every output against the rule
   longint                  check_u;
   longint                  check_lo;
@@ -1422,10 +1517,12 @@ module nvr_comp_rail
     check_lo = longint'(cur_r.duty_min) * (longint'(1) << DUTY_SHIFT);
     check_hi = longint'(cur_r.duty_max) * (longint'(1) << DUTY_SHIFT);
     check_f = longint'(output_error);
-    check_frozen = (cur_r.duty_min <= cur_r.duty_max)
+    check_frozen = (cur_r.duty_min <= cur_r.duty_max) && !check_start_clamp_r
         && (((check_u < check_lo) && (check_f < 0)) || ((check_u > check_hi) && (check_f > 0)));
     if (cur_r.duty_min > cur_r.duty_max) begin
       check_history = check_hi;
+    end else if (check_start_clamp_r) begin
+      check_history = (check_u < check_lo) ? check_lo : ((check_u > check_hi) ? check_hi : check_u);
     end else if (check_frozen) begin
       check_history = longint'(check_partial_r);
     end else begin
@@ -1500,44 +1597,33 @@ module nvr_comp_rail
   assert property (p_frozen_error);
 
   // Level of every update after the first, from T - D of its own hand-over, and the duty average,
-  // which falls only with the valley flag of that hand-over
-  longint check_hand_level;
-  longint check_hold_level_r;
-  longint check_start_level_r;
-  logic   check_hold_valley_r;
-  logic   check_start_valley_r;
+  // which takes only steady duties and, once a loaded run duty has been taken, needs the valley
+  // flag in run
   longint check_level_code;
   longint check_level;
-  logic   check_average_moves;
+  int     check_magnitude;
+  logic   check_steady;
+  logic   check_learn;
+  logic   check_loaded_r;
   longint check_average;
 
-  assign check_hand_level = longint'(i_target) - longint'(droop);
   assign check_level_code = (check_start_level_r > 0) ? check_start_level_r : 0;
-
-  always_ff @(posedge i_clk) begin
-    if (sample_in && (hold_valid_r || active_r)) begin
-      check_hold_level_r  <= check_hand_level;
-      check_hold_valley_r <= valley;
-    end
-    if (start) begin
-      check_start_level_r  <= hold_valid_r ? check_hold_level_r : check_hand_level;
-      check_start_valley_r <= hold_valid_r ? check_hold_valley_r : valley;
-    end
-  end
-
   assign check_level = (cur_r.vin_gain != '0)
       ? ((check_level_code * longint'(cur_r.vin_gain)) >>> VIN_GAIN_FRAC) <<< DUTY_SHIFT
       : longint'(average_r) <<< LEVEL_SHIFT;
-  assign check_average_moves = check_start_valley_r
-      || ((longint'(duty_r) <<< AVERAGE_FRAC) > longint'(average_r));
-  assign check_average = !check_average_moves ? longint'(average_r) : longint'(average_r)
+  assign check_magnitude = (cur_r.error < 0) ? -int'(cur_r.error) : int'(cur_r.error);
+  assign check_steady = (check_magnitude <= STEADY_ERROR)
+      && !(cur_r.boost_enable && (check_magnitude > int'(cur_r.boost_threshold)));
+  assign check_learn = check_steady
+      && (check_start_soft_r || check_start_valley_r || !check_loaded_r);
+  assign check_average = !check_learn ? longint'(average_r) : longint'(average_r)
       + (((longint'(duty_r) <<< AVERAGE_FRAC) - longint'(average_r)) >>> AVERAGE_SHIFT);
 
   logic         check_level_valid_r;
   longint       check_level_r;
   logic   [1:0] check_average_valid_r;
   longint       check_average_r;
-  logic         check_valley_r;
+  logic         check_learn_r;
   longint       check_average_before_r;
 
   always_ff @(posedge i_clk) begin
@@ -1546,7 +1632,8 @@ module nvr_comp_rail
       check_level_r          <= '0;
       check_average_valid_r  <= '0;
       check_average_r        <= '0;
-      check_valley_r         <= 1'b0;
+      check_learn_r          <= 1'b0;
+      check_loaded_r         <= 1'b0;
       check_average_before_r <= '0;
     end else begin
       check_level_valid_r   <= level_done;
@@ -1554,8 +1641,11 @@ module nvr_comp_rail
       check_average_valid_r <= {check_average_valid_r[0], duty_valid_r};
       if (duty_valid_r) begin
         check_average_r        <= check_average;
-        check_valley_r         <= check_start_valley_r;
+        check_learn_r          <= check_learn;
         check_average_before_r <= longint'(average_r);
+        if (check_steady && !check_start_soft_r && check_start_valley_r) begin
+          check_loaded_r <= 1'b1;
+        end
       end
     end
   end
@@ -1574,12 +1664,18 @@ module nvr_comp_rail
   a_average_update :
   assert property (p_average_update);
 
-  property p_average_no_fall;
+  property p_average_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-    check_average_valid_r[1] && !check_valley_r |-> longint'(average_r) >= check_average_before_r;
+    check_average_valid_r[1] && !check_learn_r |-> longint'(average_r) == check_average_before_r;
   endproperty
-  a_average_no_fall :
-  assert property (p_average_no_fall);
+  a_average_held :
+  assert property (p_average_held);
+
+  property p_average_loaded;
+    @(posedge i_clk) disable iff (!i_rst_n) loaded_r == check_loaded_r;
+  endproperty
+  a_average_loaded :
+  assert property (p_average_loaded);
 
   property p_average_preset;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -5,11 +5,11 @@
 // owning round cycle p whether or not it has a request, so no phase or rail ever waits for
 // another. The result is written back as the phase's latest average three cycles after its slot,
 // and each rail sums the averages of its active and shedding phases at its own boundary. Each
-// average carries a flag that its valley lay above the zero offset, and the rail sum is marked when
-// every driving phase has the flag. For the
-// dead-phase rule every active phase also keeps which side of a clip its latest period was on,
-// and each strobe is marked lone when it clips while all active peers of its rail read the other
-// side.
+// average carries a valley flag, set when its period pulsed and the valley current stayed above
+// zero by a quarter of the ripple, and the rail sum is marked when every summed phase has the flag.
+// For the dead-phase rule every active phase also keeps which side of a clip its latest period was
+// on, and each strobe is marked lone when it clips while all active peers of its rail read the
+// other side.
 module nvr_sense_current
   import nvr_pkg::*;
 #(
@@ -59,6 +59,7 @@ module nvr_sense_current
 
   localparam int ROUND_LEN = 1 << PHASE_IDX_W;
   localparam int DIFF_W = ICODE_W + 2;
+  localparam int MARGIN_W = ICODE_W + 3;
   localparam int GAIN_HALF_W = IGAIN_W / 2;
   localparam int PART_W = DIFF_W + GAIN_HALF_W + 1;
   localparam int PROD_W = DIFF_W + IGAIN_W + 1;
@@ -73,6 +74,7 @@ module nvr_sense_current
 
   // Captures
   logic        [ NUM_PHASES-1:0]              capture_clipped;
+  logic        [ NUM_PHASES-1:0]              capture_valley_high;
   logic        [ NUM_PHASES-1:0]              driven;
   logic        [ NUM_PHASES-1:0]              driven_r;
 
@@ -174,6 +176,12 @@ module nvr_sense_current
         .o_iadc_timeout   (o_iadc_timeout[phase])
     );
 
+    // A skipped period reports a zero width. With 4 (valley - ZERO) > peak - valley written as
+    // 5 valley > 4 ZERO + peak, both sides stay unsigned.
+    assign capture_valley_high[phase] = (o_capture_width[phase] != '0) &&
+        ((MARGIN_W'({o_capture_valley[phase], 2'b00}) + MARGIN_W'(o_capture_valley[phase])) >
+         (MARGIN_W'({i_zero[phase], 2'b00}) + MARGIN_W'(o_capture_peak[phase])));
+
     assign driven[phase] = (i_phase_state[phase] == PHASE_WAKE) ||
         (i_phase_state[phase] == PHASE_ACTIVE) || (i_phase_state[phase] == PHASE_SHED);
     assign issue[phase] = (round_r == PHASE_IDX_W'(phase));
@@ -195,7 +203,7 @@ module nvr_sense_current
           request_diff_r[phase] <= DIFF_W'(o_capture_valley[phase]) +
               DIFF_W'(o_capture_peak[phase]) - {1'b0, i_zero[phase], 1'b0};
           request_clipped_r[phase] <= capture_clipped[phase];
-          request_valley_r[phase] <= o_capture_valley[phase] > i_zero[phase];
+          request_valley_r[phase] <= capture_valley_high[phase];
           request_gain_r[phase] <= i_gain[phase];
         end else if (issue[phase]) begin
           request_r[phase] <= 1'b0;
@@ -409,6 +417,23 @@ module nvr_sense_current
     a_valley_flag_restart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         driven[phase] && !driven_r[phase] && !writeback[phase] |=> !valley_flag_r[phase]);
+
+    // A period's flag in raw codes, never set by a skipped period
+    a_valley_flag_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_capture_valid[phase] |=> request_valley_r[phase] == $past(
+        (o_capture_width[phase] != '0) && (4 * (int'(o_capture_valley[phase]) - int'(i_zero[phase]))
+        > int'(o_capture_peak[phase]) - int'(o_capture_valley[phase]))
+    ));
+  end
+
+  // A rail's flag needs a summed phase, and every phase it sums has its flag
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail_check
+    a_valley_rail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_boundary[rail] && g_rail[rail].valley_all
+        |-> (g_rail[rail].summed == g_rail[rail].driving) && (g_rail[rail].summed != '0)
+        && ((g_rail[rail].summed & ~valley_flag_r) == '0));
   end
 `endif
 
