@@ -541,17 +541,18 @@ generators. The self-checks hold the model to hand calculations from the specifi
 
 On the compensator they cover the arithmetic helpers, the preset and its worked example, the freeze
 in run and in soft start, the clamp of a soft start with the choice taken from its first sample,
-crossed limits, the traced duty with boost, the duty average with its steady test, ``V`` and record,
+crossed limits, the traced duty with boost, the duty average with the limits and boost that keep a
+duty out of it, ``V`` and the record, which only a run sample within 16 codes of the target sets,
 the level ``R``, and every change of driving count with its rescale. A plain writing of the steps of
 the interface specification (Compensator arithmetic), kept in the test file, also runs against the
-model over 60 random runs of 60 samples, with random limits, counts, soft-start choices, boost,
+model over 100 random runs of 60 samples, with random limits, counts, soft-start choices, boost,
 ``VIN_GAIN`` and ``V``.
 
 On the trace side they replay short synthetic traces: a clean one that must pass and altered ones
 that must fail, held and replaced samples, register read-back and refusals, the add and shed rule,
 dead phases, skipped periods, the droop timing, the end of a trace and the rail sequencing. The
 valley flags are checked on a small-build rail with low valleys and clipped and skipped periods,
-against a hand-worked ``V`` per boundary. In this revision the self-checks give 288 passed and 0
+against a hand-worked ``V`` per boundary. In this revision the self-checks give 295 passed and 0
 failed.
 
 Tolerances
@@ -677,10 +678,12 @@ outputs must freeze like any others, and with the preset off (``VIN_GAIN`` 0) th
 them, as the fixed-point model does.
 
 The reference also keeps a duty average of its own. It starts from ``d0`` and learns from its own
-steady duties (an error within 16 codes and no boost) under the rule of the interface specification,
-with ``V`` following a fixed pattern of 60 samples at 0, 140 at 1, 200 at 0, 50 at 1 and 90 at 0,
-repeated. A rescale without a legal ``VIN_GAIN`` takes its level from that average, and the average
-is held to 2^-12 of full scale of the fixed-point one.
+duties that count (limits not crossed, ``u`` between them and no boost) under the rule of the
+interface specification, with ``V`` following a fixed pattern of 60 samples at 0, 140 at 1, 200 at
+0, 50 at 1 and 90 at 0, repeated. A rescale without a legal ``VIN_GAIN`` takes its level from that
+average, and the average is held to 2^-12 of full scale of the fixed-point one. Where ``u`` lies
+within 2^-12 of ``DMIN`` or ``DMAX``, rounding can decide either way whether the duty counts, so
+there the reference takes whichever decision lies nearer the fixed-point average and record.
 
 Where the floating-point output lies within 2^-12 of ``DMIN`` or ``DMAX`` in the direction of its
 error, outside a clamped soft start, the reference accepts the frozen and the unfrozen history
@@ -695,18 +698,19 @@ largest deviations:
 =================  ========================  =====================  =====================
 Value              Bound                     Fixed ``N``            ``N`` changing
 =================  ========================  =====================  =====================
-duty               2^-12                     0.0625 x 2^-12         0.0633 x 2^-12
+duty               2^-12                     0.0625 x 2^-12         0.0634 x 2^-12
 history ``y[n]``   2^-12                     0.0000 x 2^-12         0.0015 x 2^-12
 rescaled outputs   2^-12                     0.0000 x 2^-12         0.3119 x 2^-12
 rescaled errors    half an LSB of ``e'``     0.0000 LSB of ``e'``   0.5000 LSB of ``e'``
-duty average       2^-12                     0.0254 x 2^-12         0.0235 x 2^-12
+duty average       2^-12                     0.0395 x 2^-12         0.0396 x 2^-12
 =================  ========================  =====================  =====================
 
 At a fixed ``N`` the duty is off by at most one LSB of the 16-bit duty (0.0625 x 2^-12). The
 rescaled errors reach their bound, which is the rounding of the rescale itself. Over all runs
-43,840 outputs were frozen and 75 soft-start outputs were clamped, all of them in the ramp downs
-with the preset off. 462 freezes fell within 2^-12 of a limit, and none of them was decided the
-other way in fixed point.
+42,938 outputs were frozen and 74 soft-start outputs were clamped, all of them in the ramp downs
+with the preset off. 465 freezes fell within 2^-12 of a limit, and none of them was decided the
+other way in fixed point. Of the duties, 4,175 had ``u`` within 2^-12 of a limit, and for none of
+them did the reference take the other decision on the count.
 
 Recorded sequences
 ------------------

@@ -12,7 +12,7 @@ from scipy import signal
 sys.dont_write_bytecode = True
 
 from case_file import read_case
-from nvr_model import (AVERAGE_FRAC, AVERAGE_SHIFT, GAIN_ONE, MAX_PHASES, STEADY_ERROR, VIN_GAIN_FRAC, CompConfig,
+from nvr_model import (AVERAGE_FRAC, AVERAGE_SHIFT, GAIN_ONE, MAX_PHASES, RECORD_ERROR, VIN_GAIN_FRAC, CompConfig,
                        CompensatorRail, clamps_soft_start, gain_of, legal_gain, preset_duty, ratio_of, sat)
 
 TOLERANCE = 2.0**-12
@@ -53,7 +53,8 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
     begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead, and clamp is set for the soft-start
     samples of a ramp down with the preset off. Returns y[n] as it enters the history, before
     any rescale (1.0 is full duty), the other history where a freeze is decided within the
-    tolerance of a limit (else None), the duty and whether the sample is steady.
+    tolerance of a limit (else None), the duty, whether it counts for the duty average and
+    whether u lies within the tolerance of a limit, where rounding may decide that either way.
     """
     b = np.array(coefs[:4], dtype=float) * COEF_SCALE * ERROR_SCALE
     a = np.concatenate(([1.0], -np.array(coefs[4:], dtype=float) * COEF_SCALE))
@@ -113,8 +114,9 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
     if cfg.boost_enable and abs(error) > cfg.boost_threshold:
         boost = np.sign(error) * (abs(error) - cfg.boost_threshold) * 2.0**cfg.boost_shift * DUTY_SCALE
     duty = min(max(min(max(u, dmin), dmax) + boost, dmin), dmax)
-    steady = abs(error) <= STEADY_ERROR and boost == 0
-    return history, other, duty, steady
+    counts = dmin <= dmax and dmin <= u <= dmax and boost == 0
+    edge = dmin <= dmax and boost == 0 and min(abs(u - dmin), abs(u - dmax)) <= TOLERANCE
+    return history, other, duty, counts, edge
 
 
 def float_rescale(errors, outputs, history, before, count, setpoint, vin_gain, average):
@@ -188,6 +190,8 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
     clamped = 0
     near = 0
     either = 0
+    edges = 0
+    turned_total = 0
     vin_gain = gain or 0
     for number, (raw, target) in enumerate(zip(case.raw, case.target)):
         for text in actions.get(number, []):
@@ -211,14 +215,26 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
             average = d0 * DUTY_SCALE
         soft_start = gain is not None and number < SOFT_OUTPUTS
         before = (list(comp.errors), list(comp.outputs), comp.last_count)
-        history, other, duty, steady = float_step(coefs, comp.errors, comp.outputs, error, cfg, counts[number], start,
-                                                  before[2], soft_start and clamp)
+        history, other, duty, counts_here, edge = float_step(coefs, comp.errors, comp.outputs, error, cfg,
+                                                             counts[number], start, before[2], soft_start and clamp)
         result = comp.step(error, coefs, cfg, counts[number], soft_start, target, vin_gain, valleys[number])
         outputs, errors = float_rescale(before[0], before[1], result.history, before[2], counts[number], target,
                                         vin_gain, average)
-        if steady and (soft_start or valleys[number] or not learned):
-            average += (duty - average) * 2.0**-AVERAGE_SHIFT
-        learned |= steady and valleys[number] == 1 and not soft_start
+
+        # Within the tolerance of a limit the duty may count either way, and we follow the
+        # decision that lies nearer the fixed-point average and record
+        options = [counts_here, not counts_here] if edge else [counts_here]
+        candidates = []
+        for counted in options:
+            moved = average
+            if counted and (soft_start or valleys[number] or not learned):
+                moved += (duty - average) * 2.0**-AVERAGE_SHIFT
+            recorded = learned or (counted and valleys[number] == 1 and not soft_start and abs(error) <= RECORD_ERROR)
+            distance = abs(moved - comp.average * 2.0**-AVERAGE_FRAC * DUTY_SCALE) + (recorded != comp.learned)
+            candidates.append((distance, moved, recorded, counted != counts_here))
+        _, average, learned, turned = min(candidates)
+        edges += edge
+        turned_total += turned
         frozen += result.frozen
         clamped += soft_start and clamp and not cfg.dmin << 14 <= result.output <= cfg.dmax << 14
         if other is not None:
@@ -229,7 +245,7 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
         fixed.append((result.duty * DUTY_SCALE, result.history * Y_SCALE, np.array(result.next_outputs) * Y_SCALE,
                        np.array(result.next_errors[1:], dtype=float), comp.average * 2.0**-AVERAGE_FRAC * DUTY_SCALE))
         reference.append((duty, history, outputs, errors, average))
-    return fixed, reference, frozen, clamped, near, either
+    return fixed, reference, frozen, clamped, near, either, edges, turned_total
 
 
 def deviations(fixed, reference):
@@ -263,13 +279,15 @@ def main():
     clamped_total = 0
     near_total = 0
     either_total = 0
+    edge_total = 0
+    turned_sum = 0
     limits = np.array([TOLERANCE, TOLERANCE, TOLERANCE, ERROR_TOLERANCE, TOLERANCE])
     for path in paths:
         case = read_case(path)
         for gain, kind in starts:
             label = {None: "", 0: ", preset off"}.get(gain, ", preset") + (f", {kind}" if kind else "")
             for count in counts:
-                fixed, reference, frozen, clamped, near, either = replay(case, count, gain, kind)
+                fixed, reference, frozen, clamped, near, either, edges, turned = replay(case, count, gain, kind)
                 if not fixed:
                     failed += 1
                     continue
@@ -285,6 +303,8 @@ def main():
                 clamped_total += clamped
                 near_total += near
                 either_total += either
+                edge_total += edges
+                turned_sum += turned
                 print(f"{case.name} N={count}{label}: {len(fixed)} outputs, first {fixed[0][0] / DUTY_SCALE:.0f}, "
                       f"{below} below DMIN, {frozen} frozen, {clamped} clamped in soft start, {near} decided at a "
                       f"limit ({either} the other way), "
@@ -296,7 +316,8 @@ def main():
                       f"{int(bad.sum())} outside")
     print(f"{below_total} histories below DMIN, {frozen_total} frozen outputs, {clamped_total} soft-start outputs "
           f"clamped, {near_total} freezes decided within the tolerance of a limit, {either_total} of them the other "
-          f"way in fixed point")
+          f"way in fixed point, {edge_total} duties counted or not within the tolerance of a limit, "
+          f"{turned_sum} of them the other way")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -38,11 +38,11 @@ GAIN_TABLE = (49152, 24576, 16384, 12288, 9830, 8192, 7022, 6144, 5461, 4915, 44
 GAIN_ONE = 4096
 
 # Duty average A, a duty times 1024 with a time constant of 256 outputs, and its level A << 4.
-# Only a sample within 16 codes of the target and without boost is steady enough to update it.
+# Only a run sample within 16 codes of the target sets the record of a load.
 AVERAGE_FRAC = 10
 AVERAGE_SHIFT = 8
 LEVEL_SHIFT = 4
-STEADY_ERROR = 16
+RECORD_ERROR = 16
 
 # Current path
 ICODE_MAX = 1023
@@ -254,6 +254,12 @@ def rescale_level(setpoint, field, average):
     return average << LEVEL_SHIFT
 
 
+def counts_for_average(output, boost, cfg):
+    """A duty counts for the average when the limits are not crossed, lo <= u <= hi and b = 0."""
+    low, high = cfg.dmin << DUTY_SHIFT, cfg.dmax << DUTY_SHIFT
+    return cfg.dmin <= cfg.dmax and low <= output <= high and boost == 0
+
+
 def strobe_mask(strb):
     mask = 0
     for byte in range(4):
@@ -422,12 +428,13 @@ class CompensatorRail:
             self.errors[1:] = [rescale_error(value, ratio) for value in self.errors[1:]]
             self.outputs = [rescale_output(value, level, ratio) for value in self.outputs]
 
-        # Once a steady run sample with V set has been traced, a run sample needs V to move A
-        steady = abs(error) <= STEADY_ERROR and boost == 0
-        learning = steady and (soft_start or valley or not self.learned)
+        # Only the filter's own answer counts, within the limits and without boost. Once a load
+        # is on record, a run sample needs V to move A.
+        counts = counts_for_average(output, boost, cfg)
+        learning = counts and (soft_start or valley or not self.learned)
         if learning:
             self.average += ((duty << AVERAGE_FRAC) - self.average) >> AVERAGE_SHIFT
-        if steady and valley and not soft_start:
+        if counts and valley and not soft_start and abs(error) <= RECORD_ERROR:
             self.learned = True
         self.last_count = count
         return CompResult(error, scaled, output_error, partial, output, history, boost, duty,

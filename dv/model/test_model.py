@@ -740,10 +740,10 @@ class RuleRail:
             level = spec_level(setpoint, vin_gain, self.average)
             outputs = [spec_about(value, level, ratio) for value in outputs]
         self.errors, self.outputs = errors, outputs
-        steady = -16 <= error <= 16 and boost == 0
-        if steady and (soft_start or valley == 1 or not self.record):
+        counts = cfg.dmin <= cfg.dmax and low <= output <= high and boost == 0
+        if counts and (soft_start or valley == 1 or not self.record):
             self.average += math.floor(Fraction(duty * 1024 - self.average, 256))
-        if steady and not soft_start and valley == 1:
+        if counts and not soft_start and valley == 1 and -16 <= error <= 16:
             self.record = True
         self.count = count
         return output_error, output, duty
@@ -1023,23 +1023,42 @@ def test_traced_duty():
 
 
 def test_average():
-    # Steady run samples before any V, each moving A by ((d << 10) - A) >>> 8. The b0 of 0.25
-    # alone gives a duty of 3 e at Nd 4, far below A.
+    # Counting run samples before any V, each moving A by ((d << 10) - A) >>> 8. With b0 of 0.25
+    # alone the output is 12 e / N duty LSB, formed at the old gain at a change, and only the
+    # preset puts a partial sum under output 0.
     wide = CompConfig(dmin=0, dmax=0xE000, period=600)
+    narrow = CompConfig(dmin=0, dmax=60, period=600)
+    raised = CompConfig(dmin=6, dmax=60, period=600)
+    crossed = CompConfig(dmin=61, dmax=60, period=600)
     rail = CompensatorRail()
     rail.preset(1000)
     expect(rail.average == 1000 * 1024, "preset loads d0 << 10")
     average = 1000 * 1024
-    for error, count in ((0, 4), (1, 4), (0, 4), (-2, 4), (0, 2), (0, 2), (16, 6), (-16, 12), (17, 6), (-17, 12),
-                         (30, 3), (0, 3)):
+    samples = (
+        (0, 4, wide, 1000, True),
+        (1, 4, narrow, 3, True),
+        (-2, 4, narrow, 0, False),
+        (0, 2, narrow, 0, True),
+        (10, 2, narrow, 60, True),
+        (11, 2, narrow, 60, False),
+        (16, 6, narrow, 60, False),
+        (-16, 12, narrow, 0, False),
+        (5, 12, raised, 6, False),
+        (6, 12, raised, 6, True),
+        (40, 12, narrow, 40, True),
+        (30, 3, narrow, 30, True),
+        (0, 3, crossed, 60, False),
+        (0, 3, narrow, 0, True),
+    )
+    for error, count, cfg, duty, counted in samples:
         level = average * 16
-        result = rail.step(error, [1 << 18] + [0] * 6, wide, count)
+        result = rail.step(error, [1 << 18] + [0] * 6, cfg, count)
         if result.changed:
             expect(result.level == level, f"R is the average after the duty before, {count}")
-        if abs(error) <= 16:
-            average += math.floor(Fraction(result.duty * 1024 - average, 256))
-        expect(rail.average == average and result.learning == (abs(error) <= 16),
-               f"average after duty {result.duty} with an error of {error}")
+        if counted:
+            average += math.floor(Fraction(duty * 1024 - average, 256))
+        expect(result.duty == duty and rail.average == average and result.learning == counted,
+               f"average after duty {result.duty} with an error of {error} at Nd {count}")
 
     # The update rounds toward minus infinity
     quarter = [1 << 18, 0, 0, 0, 1 << 20, 0, 0]
@@ -1048,44 +1067,68 @@ def test_average():
     expect(rail.step(1, quarter, wide, 12).duty == 1001 and rail.average == 1024000 + 4, "one LSB up adds 4")
     expect(rail.step(-1, quarter, wide, 12).duty == 1000 and rail.average == 1024000 + 3, "four below takes 1 off")
 
-    # One sample from A = 3000 with b0 of 1.0 alone, so the duty is 4 e at Nd 12. Whatever the
-    # duty, A moves or it does not, and the record is set or it is not.
-    def after(error, cfg=wide, soft_start=False, valley=0, learned=False):
+    # One sample from A = 3000 with b0 and a1 of 1.0, so u is the partial sum y plus e << 16 at
+    # Nd 12. Whatever the duty, A moves or it does not, and the record is set or it is not.
+    def after(error, cfg=wide, soft_start=False, valley=0, learned=False, partial=0):
         rail = CompensatorRail()
         rail.average = 3000 << 10
         rail.learned = learned
-        rail.step(error, [1 << 20] + [0] * 6, cfg, 12, soft_start, valley=valley)
+        rail.outputs = [partial] * 3
+        rail.step(error, [1 << 20, 0, 0, 0, 1 << 20, 0, 0], cfg, 12, soft_start, valley=valley)
         return rail.average != 3000 << 10, rail.learned
 
-    expect([after(error)[0] for error in (16, -16, 0, 17, -17, 1000, -40000)] ==
-           [True, True, True, False, False, False, False], "steady within 16 codes of the target")
-    boost = CompConfig(boost_enable=1, boost_threshold=10, boost_shift=0)
-    expect([after(error, boost, valley=1, learned=True)[0] for error in (10, -10, 11, -12, 16)] ==
-           [True, True, False, False, False], "a sample with boost is not steady")
-    expect(after(16, CompConfig(boost_enable=1, boost_threshold=16, boost_shift=4))[0],
-           "boost enabled with the error at the threshold is steady")
+    # The limits, on u rather than on the traced duty
+    limits = CompConfig(dmin=40, dmax=80)
+    low, high = 40 << 14, 80 << 14
+    expect([after(0, limits, partial=value)[0] for value in (low - 1, low, 60 << 14, high, high + 1)] ==
+           [False, True, True, True, False], "u counts from lo to hi")
+    expect([after(error, limits)[0] for error in (9, 10, 20, 21, -1)] == [False, True, True, False, False],
+           "duties of 36, 40, 80, 84 and a frozen -4 against 40 to 80")
+    middle = 2000 << 14
+    expect([after(error, partial=middle)[0] for error in (0, 17, -17, 400, -400, -40000)] ==
+           [True, True, True, True, True, False], "an error of any size counts while u is inside")
+    expect(not any(after(0, CompConfig(dmin=dmin, dmax=dmax), partial=60 << 14)[0]
+                   for dmin, dmax in ((80, 40), (61, 60), (0x6000, 0))), "crossed limits never count")
 
-    # V and the record of a steady run sample with V = 1
-    expect(after(4, valley=1, learned=True) == (True, True), "a steady run sample with V = 1 moves A")
+    # Boost
+    boost = CompConfig(boost_enable=1, boost_threshold=10, boost_shift=0)
+    expect([after(error, boost, valley=1, learned=True, partial=middle)[0] for error in (10, -10, 11, -12, 16)] ==
+           [True, True, False, False, False], "a sample with boost does not count")
+    expect(after(16, CompConfig(boost_enable=1, boost_threshold=16, boost_shift=4))[0],
+           "boost enabled with the error at the threshold counts")
+
+    # V and the record of a counting run sample with V = 1
+    expect(after(4, valley=1, learned=True) == (True, True), "a counting run sample with V = 1 moves A")
     expect(after(4, learned=True) == (False, True), "once the record is set, V = 0 holds A")
     expect(after(4) == (True, False), "before the record a run sample with V = 0 moves A")
     expect(after(4, soft_start=True, learned=True) == (True, True), "a soft-start sample with V = 0 moves A")
-    expect(after(4, valley=1) == (True, True), "a steady run sample with V = 1 sets the record")
+    expect(after(4, valley=1) == (True, True), "a counting run sample with V = 1 sets the record")
     expect(after(4, soft_start=True, valley=1) == (True, False), "a soft-start sample never sets it")
-    expect(after(17, valley=1) == (False, False), "a run sample 17 codes off does not set it")
-    expect(after(12, boost, valley=1) == (False, False), "a boosted run sample does not set it")
+    expect([after(error, valley=1, partial=middle) for error in (16, -16, 17, -17, 300)] ==
+           [(True, True), (True, True), (True, False), (True, False), (True, False)],
+           "a counting run sample with V = 1 sets it within 16 codes of the target and moves A at any error")
+    expect(after(-300, valley=1, learned=True, partial=middle) == (True, True),
+           "after the record V = 1 moves A at -300")
+    expect(after(0, limits, valley=1, partial=high + 1) == (False, False), "a run sample above hi does not set it")
+    expect(after(-1, limits, valley=1, partial=low) == (False, False), "a run sample frozen below lo does not set it")
+    expect(after(0, CompConfig(dmin=80, dmax=40), valley=1, partial=60 << 14) == (False, False),
+           "a run sample with crossed limits does not set it")
+    expect(after(12, boost, valley=1, partial=middle) == (False, False), "a boosted run sample does not set it")
     expect(after(16, valley=1, learned=True) == (True, True), "a narrow duty of 64 still moves A")
 
-    # A sequence on one rail from duty 2000 with A at 3000: learning before the record, the
-    # record, a hold at V = 0, and a restart that clears the record with A
+    # A sequence on one rail from duty 2000 with A at 3000: learning before the record, a sample
+    # frozen above hi, the record, a hold at V = 0, and a restart that clears the record with A
+    capped = CompConfig(dmin=0, dmax=2000, period=600)
     rail = CompensatorRail()
     rail.preset(2000)
     rail.average = 3000 << 10
     moves = []
-    for error, soft_start, valley in ((0, True, 0), (3, True, 1), (2, False, 0), (40, False, 1), (-1, False, 0),
-                                      (1, False, 1), (0, False, 0), (-5, False, 0), (2, False, 1), (0, False, 0)):
+    for error, soft_start, valley, cfg in ((0, True, 0, wide), (3, True, 1, wide), (2, False, 0, wide),
+                                           (40, False, 1, capped), (-1, False, 0, wide), (1, False, 1, wide),
+                                           (0, False, 0, wide), (-5, False, 0, wide), (2, False, 1, wide),
+                                           (0, False, 0, wide)):
         before = rail.average
-        rail.step(error, quarter, wide, 12, soft_start, valley=valley)
+        rail.step(error, quarter, cfg, 12, soft_start, valley=valley)
         moves.append(rail.average != before)
     expect(moves == [True, True, True, False, True, True, False, False, True, False],
            f"record set by the sixth sample, {moves}")
@@ -1238,8 +1281,8 @@ def test_rule_rail():
     # saturate e' or f
     generator = random.Random(7)
     mismatches = 0
-    frozen = changed = from_target = clamped = soft_frozen = held = recorded = 0
-    for run in range(60):
+    frozen = changed = from_target = clamped = soft_frozen = held = excluded = far = recorded = unrecorded = 0
+    for run in range(100):
         start = generator.choice((None, 0, 2000, 4369, 12000))
         clamp = start is not None and generator.random() < 0.4
         model = CompensatorRail()
@@ -1277,21 +1320,27 @@ def test_rule_rail():
             frozen += result.frozen
             soft_frozen += soft and result.frozen
             clamped += soft and clamp and dmin <= dmax and not dmin << 14 <= result.output <= dmax << 14
-            held += abs(error) <= 16 and result.boost == 0 and not result.learning
+            inside = dmin <= dmax and dmin << 14 <= result.output <= dmax << 14 and result.boost == 0
+            held += inside and not result.learning
+            excluded += abs(error) <= 16 and not inside
+            far += abs(error) > 16 and result.learning
+            unrecorded += inside and not soft and valley and not learned and abs(error) > 16
             recorded += model.learned and not learned
             changed += result.changed
             from_target += result.changed and 6711 <= vin_gain <= 29826
     expect(mismatches == 0, f"model against the rule, {mismatches} mismatches")
     expect(frozen > 50 and changed > 100 and 30 < from_target < changed - 30,
            f"random runs freeze ({frozen}) and rescale ({changed}, {from_target} about T - D)")
-    expect(soft_frozen > 10 and clamped > 10 and held > 50 and recorded > 20,
-           f"soft starts freeze ({soft_frozen}) and clamp ({clamped}), steady samples hold A ({held}), "
-           f"records set ({recorded})")
+    expect(soft_frozen > 10 and clamped > 10 and held > 50 and excluded > 50 and far > 50 and recorded > 20 and
+           unrecorded > 20,
+           f"soft starts freeze ({soft_frozen}) and clamp ({clamped}), counting samples hold A ({held}), "
+           f"samples near the target are left out ({excluded}), far ones move A ({far}), "
+           f"records set ({recorded}) and left unset by a far sample ({unrecorded})")
 
 
 def test_rescale_states():
-    # An integrator with b0 of 6.25 and a1 of 1.0, so the first sample, 16 codes low at Nd 4, is
-    # steady and traces 1200. The second sample has e = 0 at Nd 4 or Nd 1, so both candidates
+    # An integrator with b0 of 6.25 and a1 of 1.0, so the first sample, 16 codes low at Nd 4,
+    # counts and traces 1200. The second sample has e = 0 at Nd 4 or Nd 1, so both candidates
     # trace the same duty, but the Nd 1 one rescales its history by 4 about R = 76800 (A = 4800
     # after the first duty). The third sample at Nd 4 tells them apart: 1200 without the change,
     # and 4785 from y = 76800 + 4 (19660800 - 76800) with it. With VIN_GAIN 6711 latched by the
