@@ -960,21 +960,25 @@ Five scripted soft starts, each from a fault, drive the choice between clamp and
 * a first sample equal to a ``VTARGET`` committed in the cycle before it, with the preset off, which
   freezes and keeps freezing once ``VTARGET`` is lowered below it
 
-Three more soft starts run on an integrator in bank 1 and drive the duty average. ``VIN_GAIN`` is
+Four more soft starts run on an integrator in bank 1 and drive the duty average. ``VIN_GAIN`` is
 legal at most for the first sample, so every rescale is about ``A`` and shows it in the duty. A
 sample can follow a boundary whose rail current arrives 20 or 4 cycles before its hand-over, so that
 the sample takes the new ``V``, or in its hand-over cycle, so that it still takes the ``V`` before.
 The scripts cover:
 
-* learning in soft start with ``V`` at 0 and at 1, and in run before the record, which errors of 17
-  and -17 codes do not set
-* the record set by a steady run sample with ``V = 1``, after which ``V = 0`` holds ``A`` and
-  ``V = 1`` moves it, shown by a fast add from one phase to twelve
-* errors of 16 and -16 codes, which move ``A``
+* learning in soft start with ``V`` at 0 and at 1, and in run before the record, which neither
+  outputs frozen above ``DMAX`` and below ``DMIN`` nor errors of 17 and -17 codes set with ``V = 1``
+* the record set by an error of 16 codes with ``u`` at ``DMAX`` and ``V = 1``, after which an error
+  of -16 codes with ``u`` at ``DMIN`` moves ``A``, ``V = 0`` holds it and ``V = 1`` moves it, shown
+  by a fast add from one phase to twelve
 * boost with a threshold of 10 codes, where a boosted sample neither moves ``A`` nor sets the record
-  and one at the threshold does both
+  and one at the threshold does both, and ``DMIN`` one above ``DMAX``, which does neither
 * a restart, which clears ``A``, the record and ``V``, so that the first run samples learn with
-  ``V = 0``
+  ``V = 0``, one of them 300 codes off the target, and then with ``V = 1`` an error of 17 codes,
+  which moves ``A`` without setting the record, and one of -16 codes, which sets it
+* at ``Nd = 5``, where one code of error moves ``u`` by 9.59 duty LSB, outputs frozen 0.59 LSB
+  above ``DMAX`` and below ``DMIN``, which trace the limit but do not count, and then ``u`` at
+  ``DMAX``, which sets the record
 
 The testbench runs with rail 1 busy and with rail 1 idle, and the rail 0 duty logs must be identical
 cycle for cycle.

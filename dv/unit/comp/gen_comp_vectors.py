@@ -12,7 +12,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 from case_file import read_case, read_coefficients  # noqa: E402
-from nvr_model import DUTY_SHIFT, CompConfig, CompensatorRail, droop_codes, ontime_of, sat  # noqa: E402
+from nvr_model import DUTY_SHIFT, RECORD_ERROR, CompConfig, CompensatorRail, droop_codes, ontime_of, sat  # noqa: E402
 
 CASES = os.path.join(HERE, "..", "..", "tests", "cases")
 
@@ -52,9 +52,8 @@ TRACE_OTHER = 14
 VIN_GAIN_MIN = 6711
 VIN_GAIN_MAX = 29826
 
-# A sample within 16 codes of its target and without boost is steady. MIN_ON stays at its reset
-# value in the testbench, and only tells which duties the modulators would widen or skip.
-STEADY_ERROR = 16
+# MIN_ON stays at its reset value in the testbench, and only tells which duties the modulators
+# would widen or skip
 MIN_ON = 16
 
 
@@ -357,10 +356,15 @@ RULE_CASES = ("rescale", "rescale on output 1 of a soft start", "rescale on outp
               "limits changed since the output before", "VTARGET changed since the output before",
               "average moved in soft start with V = 0", "average moved in soft start with V = 1",
               "average moved in run before the record", "average moved in run with V = 1", "record set",
-              "average held by V = 0 after the record", "average moved at an error of 16",
-              "average moved at an error of -16", "average held at an error of 17", "average held at an error of -17",
-              "average held by boost within 16 codes", "record not set in soft start with V = 1",
-              "record not set by an error of 17 with V = 1", "record not set by boost with V = 1",
+              "average held by V = 0 after the record", "average moved with u at lo", "average moved with u at hi",
+              "average moved in run at an error of 100 codes or more", "average held with u below lo",
+              "average held with u above hi", "average held with u less than a duty LSB below lo",
+              "average held with u less than a duty LSB above hi", "average held by crossed limits",
+              "average held by boost inside the limits", "record not set in soft start with V = 1",
+              "record not set beyond a limit with V = 1", "record not set by crossed limits with V = 1",
+              "record not set by boost with V = 1", "record not set by an error of 17 with V = 1",
+              "record not set by an error of -17 with V = 1", "record set at an error of 16",
+              "record set at an error of -16",
               "average moved by a narrow duty after the record", "average moved in run after a restart",
               "V cleared by a soft start", "V of a rail current 0 cycles before", "V of a rail current 4 cycles before",
               "e' with a fraction of a code")
@@ -413,7 +417,9 @@ def count_cases(seen, result, sample, since_start, last_limits, before, comp, hi
     # Duty average, which only a rescale without a legal VIN_GAIN shows
     average, learned = before
     moved = comp.average != average
-    steady = abs(result.error) <= STEADY_ERROR and result.boost == 0
+    crossed = cfg.dmin > cfg.dmax
+    inside = not crossed and low <= result.output <= high
+    counting = inside and result.boost == 0
     valley = sample["valley"]
     if moved and soft_start:
         seen[f"average moved in soft start with V = {valley}"] += 1
@@ -422,23 +428,37 @@ def count_cases(seen, result, sample, since_start, last_limits, before, comp, hi
         seen["average moved by a narrow duty after the record"] += learned and (result.ontime >> 4) < MIN_ON
         seen["average moved in run after a restart"] += history["restarted"] and not learned
     if moved:
-        seen["average moved at an error of 16"] += result.error == STEADY_ERROR
-        seen["average moved at an error of -16"] += result.error == -STEADY_ERROR
+        seen["average moved with u at lo"] += result.output == low
+        seen["average moved with u at hi"] += result.output == high
+        seen["average moved in run at an error of 100 codes or more"] += not soft_start and abs(result.error) >= 100
     elif result.duty << 10 != average:
-        seen["average held at an error of 17"] += result.error == STEADY_ERROR + 1
-        seen["average held at an error of -17"] += result.error == -STEADY_ERROR - 1
-        seen["average held by boost within 16 codes"] += abs(result.error) <= STEADY_ERROR and result.boost != 0
-        if steady and not soft_start and not valley and learned:
+        if crossed:
+            seen["average held by crossed limits"] += 1
+        elif result.output < low:
+            seen["average held with u below lo"] += 1
+            seen["average held with u less than a duty LSB below lo"] += low - result.output < 1 << DUTY_SHIFT
+        elif result.output > high:
+            seen["average held with u above hi"] += 1
+            seen["average held with u less than a duty LSB above hi"] += result.output - high < 1 << DUTY_SHIFT
+        else:
+            seen["average held by boost inside the limits"] += result.boost != 0
+        if counting and not soft_start and not valley and learned:
             seen["average held by V = 0 after the record"] += 1
             history["held"] = True
     if comp.learned and not learned:
         seen["record set"] += 1
+        seen["record set at an error of 16"] += result.error == RECORD_ERROR
+        seen["record set at an error of -16"] += result.error == -RECORD_ERROR
         history["recorded"] = True
     elif valley and not learned:
-        seen["record not set in soft start with V = 1"] += soft_start and steady
-        seen["record not set by an error of 17 with V = 1"] += not soft_start and abs(result.error) > STEADY_ERROR
-        seen["record not set by boost with V = 1"] += \
-            not soft_start and abs(result.error) <= STEADY_ERROR and result.boost != 0
+        seen["record not set in soft start with V = 1"] += soft_start and counting
+        seen["record not set beyond a limit with V = 1"] += not soft_start and not crossed and not inside
+        seen["record not set by crossed limits with V = 1"] += not soft_start and crossed
+        seen["record not set by boost with V = 1"] += not soft_start and inside and result.boost != 0
+        seen["record not set by an error of 17 with V = 1"] += \
+            not soft_start and counting and result.error == RECORD_ERROR + 1
+        seen["record not set by an error of -17 with V = 1"] += \
+            not soft_start and counting and result.error == -RECORD_ERROR - 1
 
 
 def main():
@@ -827,22 +847,35 @@ def soft_start_rule(plan, cycle):
 # before the hand-over. VIN_GAIN is legal for the preset only, so every rescale is about A.
 AVERAGE_SCRIPTS = (
     # From 4369 on one phase down to 1009 (a width of 9), which A learns in soft start with V = 0
-    # and 1. In run it learns before the record, which neither an error of 17 nor -17 sets, then
-    # the record from a steady sample with V = 1. V = 0 holds A from then on, V = 1 moves it, and
-    # a fast add to twelve phases shows it. The currents before the record and the one after it
-    # come 4 cycles and 0 cycles before their samples.
-    (11185, None, 4, ((1, 0, None, ("feedforward", "during", 0)), (1, -70, None), (1, 0, 0), (1, 0, 1),
-                      (1, 0, 0), (1, 17, 1), (1, -17, 1), (1, 0, 0), (1, 16, (1, 4)), (1, -16, (0, 0)), (1, 0, None),
-                      (1, 0, 0), (1, 0, 0), (1, 0, 1), (1, 0, 0), (12, 0, 0), (12, 0, None), (12, 0, None),
-                      (6, 0, None), (6, 0, None), (6, 0, None))),
+    # and 1. In run it learns before the record, which neither a freeze above a DMAX of 1057, one
+    # below a DMIN of 1000, nor errors of 17 and -17 set. An error of 16 with u at a DMAX of 1777
+    # and V = 1 sets it, and -16 with u at a DMIN of 1009 moves A. V = 0 holds A from then on,
+    # V = 1 moves it, and a fast add to twelve phases shows it. The currents of the record and the
+    # one after it come 4 cycles and 0 cycles before their samples.
+    (11185, None, 4, ((1, 0, None, ("feedforward", "during", 0)), (1, -70, None), (1, 0, 0), (1, 0, 1), (1, 0, 0),
+                      (1, 2, 1, ("limits", "between", 0, 1057)), (1, -2, 1, ("limits", "between", 1000, 0x4000)),
+                      (1, 17, 1, ("limits", "between", 0, 0x4000)), (1, -17, 1), (1, 0, 0),
+                      (1, 16, (1, 4), ("limits", "between", 0, 1777)),
+                      (1, -16, (0, 0), ("limits", "between", 1009, 0x4000)),
+                      (1, 0, None, ("limits", "between", 0, 0x4000)), (1, 0, 0), (1, 0, 0), (1, 0, 1), (1, 0, 0),
+                      (12, 0, 0), (12, 0, None), (12, 0, None), (6, 0, None), (6, 0, None), (6, 0, None))),
     # The preset off, so A starts at 0, with boost above 10 codes: a boosted sample neither moves
-    # A nor sets the record, one at the threshold does both
+    # A nor sets the record, and neither does a sample with DMIN one above DMAX, while one at the
+    # threshold does both
     (0, 10, 3, ((12, 0, None), (12, 100, None), (12, 12, 0), (12, 10, 0), (12, -12, 1), (12, 0, 0),
-                (12, -10, 1), (12, 0, 0), (12, -5, 0), (4, 0, 0), (4, 0, None), (4, 0, 1))),
+                (12, 0, 1, ("limits", "between", 441, 440)), (12, -10, 1, ("limits", "between", 0, 0x4000)),
+                (12, 0, 0), (12, -5, 0), (4, 0, 0), (4, 0, None), (4, 0, 1))),
     # After that V = 1, a restart: the record is cleared with A, and V is 0 again, so the first run
-    # sample, before any current, does not set the record and V = 0 learns
+    # sample, before any current, does not set the record and V = 0 learns. At the end V = 1 with
+    # an error of 17 at Nd 3 moves A without setting the record, and an error of -16 sets it.
     (0, None, 1, ((12, 0, None), (12, 3, None), (12, 300, None), (12, 0, 0), (12, 0, 0), (12, -3, 0), (3, 0, 0),
-                  (3, 0, None), (3, 0, None))),
+                  (3, 0, None), (3, 0, None), (3, 17, 1), (3, -16, 1))),
+    # At Nd 5 an error of one code moves u by 9.59 duty LSB, so from a duty of 96 it freezes 0.59 LSB
+    # above a DMAX of 105 and below a DMIN of 87. Both trace the limit as u at the limit would, but
+    # neither counts. Then u at a DMAX of 96 sets the record.
+    (0, None, 1, ((5, 0, None), (5, 10, None), (5, 1, 1, ("limits", "between", 0, 105)),
+                  (5, -1, 1, ("limits", "between", 87, 0x4000)), (5, 0, 1, ("limits", "between", 0, 96)),
+                  (5, 0, 0, ("limits", "between", 0, 0x4000)))),
 )
 
 
@@ -943,7 +976,9 @@ def busy_window(plan, cycle, value, target):
 
 def boost_at_dmin(plan, start):
     """Output above a slow ramp for about 130 samples, so boost pins the duty at DMIN while the
-    history and the droop keep moving, as in a soft start from 0 V that overshoots."""
+    droop keeps moving, as in a soft start from 0 V that overshoots. From the ninth sample on the
+    output lies below DMIN with a negative error, so the history is frozen for the rest of the
+    segment."""
     first = start + 26
     sample_cycles = [first + 99 * k for k in range(200)]
     boundaries = list(range(start + 600, sample_cycles[-1], 600))
