@@ -40,8 +40,9 @@ package nvr_comp_pkg;
   localparam int AVERAGE_SHIFT = 8;
   localparam int LEVEL_SHIFT = DUTY_SHIFT - AVERAGE_FRAC;
 
-  // Largest error magnitude, in codes, of a sample whose duty the average may take
-  localparam int STEADY_ERROR = 16;
+  // Largest error magnitude, in codes, of a run sample that sets the duty average's record of a
+  // load
+  localparam int RECORD_ERROR = 16;
 
   // Schedule in update steps. Step 0 is the first own slot after the start cycle, one cycle after
   // a start in the other rail's slot and two after one in an own slot. The output error of the

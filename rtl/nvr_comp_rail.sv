@@ -625,7 +625,7 @@ module nvr_comp_rail
       boost_on_r       <= cur_r.boost_enable && (error_mag > MAG_W'(cur_r.boost_threshold));
       boost_negative_r <= cur_r.error[ERR_W-1];
       boost_shift_r    <= cur_r.boost_shift;
-      error_small_r    <= error_mag <= MAG_W'(STEADY_ERROR);
+      error_small_r    <= error_mag <= MAG_W'(RECORD_ERROR);
       if (!boost_on_r) begin
         boost_r <= '0;
       end else if (boost_negative_r) begin
@@ -643,7 +643,8 @@ module nvr_comp_rail
   //
   // The duty always takes the clamped output. The history takes the output as it is, unless it
   // lies beyond a limit in the direction of f, and then the partial, which still holds p[n] in this
-  // cycle. Crossed limits and a clamped soft start keep the clamped output in the history.
+  // cycle. Crossed limits and a clamped soft start keep the clamped output in the history. The
+  // same compares mark an output within the limits for the duty average.
   logic signed [     ACC_W-1:0] y_min;
   logic signed [     ACC_W-1:0] y_max;
   logic                         limits_crossed;
@@ -652,6 +653,7 @@ module nvr_comp_rail
   logic                         error_negative;
   logic                         error_positive;
   logic                         freeze;
+  logic                         within_limits_r;
   logic signed [     ACC_W-1:0] y_nxt;
   logic signed [     ACC_W-1:0] y_r;
   logic signed [     ACC_W-1:0] history_nxt;
@@ -706,19 +708,21 @@ module nvr_comp_rail
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
-      y_r          <= '0;
-      history_r    <= '0;
-      frozen_r     <= 1'b0;
-      y_valid_r    <= 1'b0;
-      duty_r       <= '0;
-      duty_valid_r <= 1'b0;
+      y_r             <= '0;
+      history_r       <= '0;
+      frozen_r        <= 1'b0;
+      within_limits_r <= 1'b0;
+      y_valid_r       <= 1'b0;
+      duty_r          <= '0;
+      duty_valid_r    <= 1'b0;
     end else begin
       y_valid_r    <= output_valid_r;
       duty_valid_r <= y_valid_r;
       if (output_valid_r) begin
-        y_r       <= y_nxt;
-        history_r <= history_nxt;
-        frozen_r  <= freeze;
+        y_r             <= y_nxt;
+        history_r       <= history_nxt;
+        frozen_r        <= freeze;
+        within_limits_r <= !limits_crossed && !below_min && !above_max;
       end else if (rescale_write && (rescale_write_dest == RESCALE_HISTORY)) begin
         history_r <= rescaled_output;
       end
@@ -884,19 +888,19 @@ module nvr_comp_rail
 
   // Duty average, A += ((d << 10) - A) >>> 8 in two steps from the traced duty
   //
-  // Only the duty of a steady sample, near the target and without boost, moves the average. Once
-  // the rail has traced such a duty in run with the valley flag set, a run sample needs the flag,
-  // because at light load the stages apply more than the traced duty.
+  // A duty counts only when it is the filter's own output, within the limits and without boost.
+  // Once a run sample near the target with the valley flag set has given such a duty, a duty also
+  // needs the flag, because at light load the stages apply more than the traced duty.
   localparam int AVERAGE_STEP_W = AVERAGE_W + 1 - AVERAGE_SHIFT;
 
   logic signed [       AVERAGE_W:0] average_diff;
-  logic                             steady;
+  logic                             counts;
   logic                             loaded_r;
   logic                             average_step_valid_r;
   logic signed [AVERAGE_STEP_W-1:0] average_step_r;
 
   assign average_diff = $signed({1'b0, duty_r, {AVERAGE_FRAC{1'b0}}}) - $signed({1'b0, average_r});
-  assign steady = error_small_r && (boost_r == '0);
+  assign counts = within_limits_r && (boost_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
@@ -905,12 +909,11 @@ module nvr_comp_rail
       average_step_valid_r <= 1'b0;
       average_step_r       <= '0;
     end else begin
-      average_step_valid_r <= duty_valid_r && steady
-                           && (cur_r.soft_start || cur_r.valley || !loaded_r);
+      average_step_valid_r <= duty_valid_r && counts && (cur_r.valley || !loaded_r);
       if (duty_valid_r) begin
         average_step_r <= AVERAGE_STEP_W'(average_diff >>> AVERAGE_SHIFT);
       end
-      if (duty_valid_r && steady && !cur_r.soft_start && cur_r.valley) begin
+      if (duty_valid_r && counts && error_small_r && !cur_r.soft_start && cur_r.valley) begin
         loaded_r <= 1'b1;
       end
       if (preset_done) begin
@@ -1506,8 +1509,10 @@ module nvr_comp_rail
   longint                  check_hi;
   longint                  check_f;
   logic                    check_frozen;
+  logic                    check_inside;
   longint                  check_history;
   logic                    check_frozen_r;
+  logic                    check_inside_r;
   logic                    check_history_valid_r;
   longint                  check_history_r;
   logic signed [ACC_W-1:0] check_partial_r;
@@ -1519,6 +1524,7 @@ module nvr_comp_rail
     check_f = longint'(output_error);
     check_frozen = (cur_r.duty_min <= cur_r.duty_max) && !check_start_clamp_r
         && (((check_u < check_lo) && (check_f < 0)) || ((check_u > check_hi) && (check_f > 0)));
+    check_inside = (check_lo <= check_u) && (check_u <= check_hi);
     if (cur_r.duty_min > cur_r.duty_max) begin
       check_history = check_hi;
     end else if (check_start_clamp_r) begin
@@ -1534,6 +1540,7 @@ module nvr_comp_rail
     if (!i_rst_n || !accept) begin
       check_partial_r       <= '0;
       check_frozen_r        <= 1'b0;
+      check_inside_r        <= 1'b0;
       check_history_valid_r <= 1'b0;
       check_history_r       <= '0;
     end else begin
@@ -1543,6 +1550,7 @@ module nvr_comp_rail
       check_history_valid_r <= output_valid_r;
       if (output_valid_r) begin
         check_frozen_r  <= check_frozen;
+        check_inside_r  <= check_inside;
         check_history_r <= check_history;
       end
     end
@@ -1597,12 +1605,12 @@ module nvr_comp_rail
   assert property (p_frozen_error);
 
   // Level of every update after the first, from T - D of its own hand-over, and the duty average,
-  // which takes only steady duties and, once a loaded run duty has been taken, needs the valley
-  // flag in run
+  // which takes only duties that count and, once a run duty near the target has counted with the
+  // valley flag, needs the flag
   longint check_level_code;
   longint check_level;
   int     check_magnitude;
-  logic   check_steady;
+  logic   check_counts;
   logic   check_learn;
   logic   check_loaded_r;
   longint check_average;
@@ -1612,10 +1620,9 @@ module nvr_comp_rail
       ? ((check_level_code * longint'(cur_r.vin_gain)) >>> VIN_GAIN_FRAC) <<< DUTY_SHIFT
       : longint'(average_r) <<< LEVEL_SHIFT;
   assign check_magnitude = (cur_r.error < 0) ? -int'(cur_r.error) : int'(cur_r.error);
-  assign check_steady = (check_magnitude <= STEADY_ERROR)
+  assign check_counts = check_inside_r
       && !(cur_r.boost_enable && (check_magnitude > int'(cur_r.boost_threshold)));
-  assign check_learn = check_steady
-      && (check_start_soft_r || check_start_valley_r || !check_loaded_r);
+  assign check_learn = check_counts && (check_start_valley_r || !check_loaded_r);
   assign check_average = !check_learn ? longint'(average_r) : longint'(average_r)
       + (((longint'(duty_r) <<< AVERAGE_FRAC) - longint'(average_r)) >>> AVERAGE_SHIFT);
 
@@ -1643,7 +1650,8 @@ module nvr_comp_rail
         check_average_r        <= check_average;
         check_learn_r          <= check_learn;
         check_average_before_r <= longint'(average_r);
-        if (check_steady && !check_start_soft_r && check_start_valley_r) begin
+        if (check_counts && (check_magnitude <= RECORD_ERROR) && !check_start_soft_r
+            && check_start_valley_r) begin
           check_loaded_r <= 1'b1;
         end
       end

@@ -23,6 +23,7 @@ module nvr_comp_formal
   input  logic        [NUM_RAILS-1:0][VCODE_W-1:0]    i_vsample,
   input  logic        [NUM_RAILS-1:0]                 i_rail_current_valid,
   input  logic signed [NUM_RAILS-1:0][RAIL_CUR_W-1:0] i_rail_current,
+  input  logic        [NUM_RAILS-1:0]                 i_rail_valley,
   input  logic        [NUM_RAILS-1:0][nvr_pkg::COUNT_W-1:0] i_drive_count
 );
 
@@ -58,6 +59,7 @@ module nvr_comp_formal
     .i_vsample           (i_vsample),
     .i_rail_current_valid(i_rail_current_valid),
     .i_rail_current      (i_rail_current),
+    .i_rail_valley       (i_rail_valley),
     .i_drive_count       (i_drive_count),
     .o_error_valid       (error_valid),
     .o_error             (error),
