@@ -278,6 +278,19 @@ exactly 4 cycles after the boundary in both builds. In the first cycle a phase d
 average has not been cleared yet, so it is left out of a sum taken in that cycle (it would add
 zero anyway).
 
+Each period also gives the valley flag that the duty average of the compensator uses. We compare
+``5 * valley > 4 * ZERO + peak`` in raw codes, which is the specification's
+``4 * (valley - ZERO) > peak - valley`` with both sides unsigned, and a skipped period, which
+reports a width of 0, never sets it. The flag waits in the request slot with the difference,
+passes the multiplier beside it and is written with the average, so a clipped period keeps both
+and a phase that starts driving again has both cleared. At the boundary the rail's flag is 1 when
+the rail has at least one active or shedding phase and every one of them has its flag. A phase in
+its first driven cycle counts against the flag as a phase without one. The flag is registered
+beside the sum, leaves as ``rail_valley`` with ``rail_current_valid``, and is dropped with the
+current when the rail turns off in between. For example, with ``ZERO = 400`` a period with a
+valley of 420 and a peak of 436 sets the flag (2100 against 2036), and one with a valley of 405
+and a peak of 436 does not (2025 against 2036).
+
 Compensator
 -----------
 
@@ -361,15 +374,18 @@ Error and droop
 ~~~~~~~~~~~~~~~
 
 The error, ``max(T - D, 0)``, ``VIN_GAIN`` (0 when it is not legal), the duty limits, the boost
-settings, the gain ``G(Nd)``, the count ``N' = max(Nd, 1)`` and a bit that marks a hand-over in
-soft start are latched in the hand-over cycle and travel with the sample through the hold, so a
-held sample is computed with the values of its own hand-over. The raw error also leaves on
+settings, the gain ``G(Nd)``, the count ``N' = max(Nd, 1)``, the valley flag ``V``, a bit that
+marks a hand-over in soft start and a bit that marks a soft start that clamps its history are
+latched in the hand-over cycle and travel with the sample through the hold, so a held sample is
+computed with the values of its own hand-over. The raw error also leaves on
 ``o_error`` in the cycle after the hand-over, for the fast add in ``nvr_phase``. The droop has its
 own two-stage multiplier, started by ``rail_current_valid``. It is held at 0 while the rail does
 not accept samples, and a small counter drops every rail current that arrives in the first five
 cycles of acceptance. Such a current belongs to a boundary at or before the first cycle of the soft
 start (the sum takes four cycles), and on a restart through hiccup the master counter keeps
-running, so those boundaries exist.
+running, so those boundaries exist. ``nvr_comp_droop`` takes the valley flag with the current
+and moves it to its output in the cycle the droop of that current appears, so a sample always
+takes the ``V`` of the current whose droop it uses, and ``V`` is 0 while the droop is held at 0.
 
 Error normalization
 ~~~~~~~~~~~~~~~~~~~
@@ -396,13 +412,16 @@ issue. Without a change of gain both passes use the same gain and give the same 
 History freeze and rescale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two rules of the interface specification (Compensator arithmetic) act on the history. In run an
-output that lies beyond a duty limit in the direction of its error is frozen, and at a change of
-gain the history is rescaled to the new gain. Both fit into the schedule above, so every latency
-and bound stays as it is, and neither touches the MAC slots, so rail isolation and the bank rule
-are unchanged. Each rail keeps the following registers for them. All are cleared in every cycle
-the rail does not accept samples, and the clear takes priority over every write of an update in
-flight, so an abandoned update leaves neither a last gain nor a duty average behind.
+Two rules of the interface specification (Compensator arithmetic) act on the history. An output
+that lies beyond a duty limit in the direction of its error is frozen, in soft start as in run,
+and at a change of gain the history is rescaled to the new gain. The one exception to the freeze
+is a soft start with the preset off that ramps down from a pre-charge, whose history takes the
+clamped output. Both rules fit into the schedule above, so every latency and bound stays as it is,
+and neither touches the MAC slots, so rail isolation and the bank rule are unchanged. Each rail
+keeps the following registers for them and for the duty average that sets the level of a rescale
+without a legal ``VIN_GAIN``. All are cleared in every cycle the rail does not accept samples, and
+the clear takes priority over every write of an update in flight, so an abandoned update leaves
+neither a last gain nor a duty average behind.
 
 =====================  ====  ================================================================
 Register               Bits  Contents
@@ -414,7 +433,11 @@ Register               Bits  Contents
 ``ratio_r``            16    ``r`` of the present update
 ``level_r``            32    ``R`` of the present update
 ``average_r``          26    duty average ``A``
+``loaded_r``           1     record of a load, see below
+``clamp_chosen_r``     1     the first sample of the soft start has made the clamp choice
+``clamp_kept_r``       1     that choice, to clamp the history of this soft start
 ``frozen_r``           1     the present output is frozen
+``within_limits_r``    1     the present output lies within both duty limits
 ``history_r``          32    ``y[n]`` as it enters the history, rescaled in place
 ``error1_r``           24    ``e'[n-1]``
 ``error2_r``           24    ``e'[n-2]``
@@ -434,16 +457,37 @@ The level comes from the preset multiplier (see `Soft-start preset`_), which run
 The first start of a soft start gives it ``v`` and every other start ``max(T - D, 0)``, both with
 the ``VIN_GAIN`` latched with the sample. ``level_r`` takes the product, shifted right by 12 and
 then left by 14, in ``s + 5``, or ``average_r`` shifted left by 4 when the sample's ``VIN_GAIN`` is
-0. ``average_r`` takes every duty of the rail as ``A + (((d << 10) - A) >>> 8)`` in two stages from
-the duty register, which holds the duty from ``I + 9``. The next update starts in ``I + 13`` at the
+0. ``average_r`` takes a duty as ``A + (((d << 10) - A) >>> 8)`` in two stages from the duty
+register, which holds the duty from ``I + 9``. The next update starts in ``I + 13`` at the
 earliest, so ``level_r`` always sees the average after the duty before.
+
+A duty counts for the average only when it is the filter's own answer, so ``within_limits_r`` must
+be set and the boost of the sample must be 0. The boost register still holds the boost of the
+present sample in ``I + 9``. A duty that counts moves the average when its sample's ``V`` is 1 or
+while ``loaded_r`` is clear. ``loaded_r`` is the record of a load. It is set by a duty that counts
+from a run sample with ``V = 1`` and an error of at most 16 codes, which the boost stage registers
+beside the boost as ``error_small_r``, and that duty still moves the average itself. A rail
+therefore follows every duty that counts from its soft start until it regulates a load in run, and
+from then on learns only from samples whose phases all kept a positive valley. For example, after a load release the loop holds the duty at ``DMIN`` for many
+samples, and none of those duties moves ``A``. At light load in diode emulation the traced duty
+settles well below the no-load duty with ``V = 0``, and ``A`` keeps the level of the last loaded
+stretch.
+
+The clamp choice is made by the first sample the rail accepts, which is the first sample of the
+soft start. The soft start clamps when that sample's ``VIN_GAIN`` acts as 0 and its trimmed code
+is above the active ``VTARGET`` in its hand-over cycle. ``clamp_chosen_r`` and ``clamp_kept_r``
+take the choice in that cycle and hold it until the rail stops accepting samples, so a later
+commit of ``VTARGET`` or ``VIN_GAIN`` does not change it. Every sample handed over in soft start
+latches the choice as its clamp bit, and a run sample latches 0.
 
 The freeze is decided in ``I + 7``, the cycle in which the history stage already compares ``u``
 with both limits for the clamp. It needs in addition only the sign of ``f[n]`` in
-``output_error_r`` and the soft-start bit of the sample. In that cycle ``partial_r`` still holds
+``output_error_r`` and the clamp bit of the sample. In that cycle ``partial_r`` still holds
 ``p[n]``, because the ``b1`` product that starts the next partial sum arrives in ``I + 8``, so
 ``history_r`` takes ``partial_r`` for a frozen output. Otherwise it takes ``output_r``, or the
-clamped value for a soft-start sample and for crossed limits. ``y_r`` keeps the clamp at ``DMIN``
+clamped value for a sample with the clamp bit and for crossed limits. The same two compares and
+the compare of the limits with each other give ``within_limits_r``, registered with ``y_r``, so
+the average adds no compare to the clamp stage. ``y_r`` keeps the clamp at ``DMIN``
 and ``DMAX`` and feeds only the boost add and the duty clamp, so the duty path is the one it always
 was. With ``frozen_r`` set, ``partial_r`` starts from 0 in ``I + 8`` instead of taking the ``b1``
 product, and the shift at the ``a1`` issue writes 0 into ``error1_r``. The ``b1`` product was
@@ -919,6 +963,7 @@ lone_dead                   sense        one cycle, a run of lone clipped sample
 rail_current_valid          sense        one cycle, 4 cycles after each boundary, dropped when the rail
                                          turned off in between
 rail_current                sense        sum of active and shedding phases' averages at the boundary
+rail_valley                 sense        with ``rail_current``, the valley flag ``V`` of the same phases
 ontime                      comp         rail on-time, changes with each duty and 2 cycles after a period
                                          commit
 error_valid, error          comp         raw error of each accepted sample, the cycle after the hand-over
