@@ -552,7 +552,7 @@ On the trace side they replay short synthetic traces: a clean one that must pass
 that must fail, held and replaced samples, register read-back and refusals, the add and shed rule,
 dead phases, skipped periods, the droop timing, the end of a trace and the rail sequencing. The
 valley flags are checked on a small-build rail with low valleys and clipped and skipped periods,
-against a hand-worked ``V`` per boundary. In this revision the self-checks give 295 passed and 0
+against a hand-worked ``V`` per boundary. In this revision the self-checks give 297 passed and 0
 failed.
 
 Tolerances
@@ -586,7 +586,9 @@ telemetry timing                 a boundary's ``TELEM_I`` update may land 3 to 8
 skipped periods                  the model places the ends of skipped periods only for a phase
                                  whose last pulse is centred in its own slot and whose rail has
                                  not changed ``N`` or ``P`` for three long periods, and takes each
-                                 of their averages from the samples around that end. Any other
+                                 of their averages from the samples around that end. The lowest
+                                 phase keeps offset 0 at any ``N``, so for it only a change of
+                                 ``P`` or of a lower phase counts. Any other
                                  phase with no rise for 1.3 periods, or one held off by a crowbar
                                  or a rail fault, gets an average bounded by the unclipped codes
                                  it strobed since its last rise, and a decision the bounds leave

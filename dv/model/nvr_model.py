@@ -1734,9 +1734,12 @@ class TraceModel:
                 rail.state not in (RAIL_SOFT_START, RAIL_RUN):
             return None
 
-        # Phases are aligned again at most two periods of up to 5P/4 after N or P changes
+        # Phases are aligned again at most two periods of up to 5P/4 after N or P changes. The
+        # lowest counted phase keeps slot 0 and offset 0 whatever N is, so it ignores changes of
+        # higher phases.
         settle = 3 * (period + (period >> 2))
-        changes = list(rail.members.changed.values())
+        lowest = counted and counted[0] == phase
+        changes = [when for other, when in rail.members.changed.items() if not (lowest and other > phase)]
         if rail.period_change is not None:
             changes.append(rail.period_change[0] + settle)
         if any(change > track.rise - settle for change in changes):

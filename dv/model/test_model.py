@@ -441,6 +441,33 @@ def test_skipped_periods():
            "a rail current one off after skipped periods is found")
 
 
+
+def test_skips_after_shed():
+    # PHASE_MIN 3, so phase 3 alone is shed (its enable falls at 3467) and every phase skips from
+    # period 6 on. Phase 0 keeps slot 0 and offset 0 through the shed, so its skipped period m
+    # still ends at 617 + 600 m with the code of that period, here 20, 30, 40 and 50. Phases 1
+    # and 2 read 5 throughout. From n = 7 on the boundary at 617 + 600 n sees phase 0's period
+    # n - 1, so the rail current is that code plus 10.
+    codes = [5] * 10
+    phase_zero = {6: 20, 7: 30, 8: 40, 9: 50}
+    lines = []
+    for line in pulsed_rail(codes, phase_ctrl=0x010404C3, shed_from=2900, pulses=6):
+        fields = line.split()
+        if fields[0] == "I":
+            continue
+        if fields[0] == "A" and fields[2] == "0" and (int(fields[1]) - 22) // 600 in phase_zero:
+            line = f"A {fields[1]} 0 {phase_zero[(int(fields[1]) - 22) // 600]}"
+        lines.append(line)
+    currents = [10, 20, 20, 20, 20, 15, 15] + [phase_zero[n - 1] + 10 for n in (7, 8, 9)]
+
+    def replay(values):
+        traced = [f"I {617 + n * 600 + 4} 0 {value}" for n, value in enumerate(values)]
+        return failures(sorted(lines + traced, key=lambda text: int(text.split()[1])), 1, 4)
+
+    expect(replay(currents) == 0, "rail current of the lowest phase skipping after a shed")
+    expect(replay(currents[:8] + [currents[8] + 1] + currents[9:]) == 1,
+           "a rail current one off after a shed and skipped periods is found")
+
 def captured_rail(periods, zeros, width=40):
     """Small-build rail 0 in run whose phases have the given captures per period: a (valley,
     peak) pair, or a single code for a skipped period whose latest sample it is. Returns the
@@ -1466,6 +1493,7 @@ def main():
     test_registers()
     test_phase_rule()
     test_skipped_periods()
+    test_skips_after_shed()
     test_valley_flags()
     test_trace_ends()
     test_droop_timing()
