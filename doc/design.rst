@@ -162,19 +162,16 @@ target, bypassed or not, is below the committed target, unless ``released_r`` is
 preset is on.
 
 Under load the hold-off leaves each phase on its body diode between pulses, which costs about
-0.7 V. With ``DMAX`` at 5.5% and 20 A from 0 V that kept the output near 0 V until UV tripped in
-run. A start from a discharged output has nothing to protect, so ``released_r`` is set by any
+0.7 V. With ``DMAX`` at 5.5% and 20 A from 0 V, the hold-off alone would keep the output near
+0 V until UV trips in run. A start from a discharged output has nothing to protect, so ``released_r`` is set by any
 sample the compensator takes in soft start (``taken``, the load condition without ``waiting``) at
 or below ``SOFT_DISCHARGED`` (64 codes). It clears whenever the next state is not soft start.
 With the release the clamped start holds about 0.66 V and enters run above its UV.
 
-Two other release rules were tried on a copy and dropped. A rule that judges the lag behind the
-ramp cannot work, because a zero-history soft start lags by 140 to 220 codes even with no load. A
-rule that released a pre-charge after three samples in a row read more than 16 codes below the
-first one (with the ramp slowed to a quarter while it lagged) made the hiccup restart under 20 A
-worse. Its synchronous periods with a small duty pulled the output down to 1382 codes, and it
-entered run at 1432 codes against 1448 without the release. That case needs a duty near
-``Vout / Vin`` at the restart, which the hold-off cannot give.
+The release looks only at the level of a sample, because the lag behind the ramp says nothing
+about the load (a zero-history soft start lags by 140 to 220 codes with no load at all), and a
+loaded restart from a pre-charge needs a duty near ``Vout / Vin``, which no release of the
+hold-off can give.
 
 The soft-start preset of the compensator gives that duty, and with it the hold-off does more harm
 than good. A preset pulse into a lightly loaded output freewheels through the body diode and pumps
@@ -373,19 +370,22 @@ starts, or in the cycle after an update starts in an own cycle.
 Error and droop
 ~~~~~~~~~~~~~~~
 
-The error, ``max(T - D, 0)``, ``VIN_GAIN`` (0 when it is not legal), the duty limits, the boost
-settings, the gain ``G(Nd)``, the count ``N' = max(Nd, 1)``, the valley flag ``V``, a bit that
-marks a hand-over in soft start and a bit that marks a soft start that clamps its history are
-latched in the hand-over cycle and travel with the sample through the hold, so a held sample is
-computed with the values of its own hand-over. The raw error also leaves on
-``o_error`` in the cycle after the hand-over, for the fast add in ``nvr_phase``. The droop has its
-own two-stage multiplier, started by ``rail_current_valid``. It is held at 0 while the rail does
-not accept samples, and a small counter drops every rail current that arrives in the first five
-cycles of acceptance. Such a current belongs to a boundary at or before the first cycle of the soft
-start (the sum takes four cycles), and on a restart through hiccup the master counter keeps
-running, so those boundaries exist. ``nvr_comp_droop`` takes the valley flag with the current
-and moves it to its output in the cycle the droop of that current appears, so a sample always
-takes the ``V`` of the current whose droop it uses, and ``V`` is 0 while the droop is held at 0.
+The error, the trimmed code ``v``, ``VIN_GAIN`` (0 when it is not legal), the duty limits, the
+boost settings, the gain ``G(Nd)``, the count ``N' = max(Nd, 1)``, the valley flag ``V``, a bit
+that marks a hand-over in soft start and a bit that marks a soft start that clamps its history are
+latched in the hand-over cycle as a ``comp_sample_t`` and travel with the sample through the hold,
+so a held sample is computed with the values of its own hand-over. The level of a rescale needs
+``max(T - D, 0)``, which the preset multiplier forms in ``s + 1`` as ``e + v``. This is exact,
+because ``e`` never saturates for 12-bit codes, and it keeps a second subtract of the target off
+the error path in the hand-over cycle. The raw error also leaves on ``o_error`` in the cycle after
+the hand-over, for the fast add in ``nvr_phase``. The droop has its own two-stage multiplier,
+started by ``rail_current_valid``. It is held at 0 while the rail does not accept samples, and a
+small counter drops every rail current that arrives in the first five cycles of acceptance. Such a
+current belongs to a boundary at or before the first cycle of the soft start (the sum takes four
+cycles), and on a restart through hiccup the master counter keeps running, so those boundaries
+exist. ``nvr_comp_droop`` takes the valley flag with the current and moves it to its output in the
+cycle the droop of that current appears, so a sample always takes the ``V`` of the current whose
+droop it uses, and ``V`` is 0 while the droop is held at 0.
 
 Error normalization
 ~~~~~~~~~~~~~~~~~~~
@@ -393,9 +393,9 @@ Error normalization
 At the update start ``nvr_comp_gain`` only registers the 16-bit error and its 16-bit gain. The
 next cycle forms four 16 by 4 bit partial products and adds them in pairs, and the cycle after
 adds the pairs and the rounding constant 8, drops four bits, saturates to 24 bits and registers
-the result. Summing all four products in one cycle was too slow at the slow corner, and so was a
-multiply right after the error subtract, its saturation and the hold mux, which is why the first
-stage only registers. We multiply after the start rather than at the hand-over, so one
+the result. Summing all four products in one cycle does not meet setup at the slow corner, and
+neither does a multiply right after the error subtract, its saturation and the hold mux, so the
+first stage only registers. We multiply after the start rather than at the hand-over, so one
 multiplier per rail serves fresh and held samples alike and a replaced sample costs nothing.
 
 The multiplier makes two passes, one operand per cycle. The pass started in ``s`` takes
@@ -413,15 +413,14 @@ History freeze and rescale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two rules of the interface specification (Compensator arithmetic) act on the history. An output
-that lies beyond a duty limit in the direction of its error is frozen, in soft start as in run,
-and at a change of gain the history is rescaled to the new gain. The one exception to the freeze
-is a soft start with the preset off that ramps down from a pre-charge, whose history takes the
-clamped output. Both rules fit into the schedule above, so every latency and bound stays as it is,
-and neither touches the MAC slots, so rail isolation and the bank rule are unchanged. Each rail
-keeps the following registers for them and for the duty average that sets the level of a rescale
-without a legal ``VIN_GAIN``. All are cleared in every cycle the rail does not accept samples, and
-the clear takes priority over every write of an update in flight, so an abandoned update leaves
-neither a last gain nor a duty average behind.
+that lies beyond a duty limit in the direction of its error is frozen, in soft start as in run, and
+at a change of gain the history is rescaled to the new gain. Crossed limits and a soft start whose
+first sample chose the clamp (step 6) are never frozen, and their history takes the clamped output.
+Both rules fit into the schedule above without a MAC slot of their own, so the latencies, bounds,
+rail isolation and bank rule hold. Each rail keeps the following registers for them and for the
+duty average that sets the level of a rescale without a legal ``VIN_GAIN``. All are cleared in
+every cycle the rail does not accept samples, and the clear takes priority over every write of an
+update in flight, so an abandoned update leaves neither a last gain nor a duty average behind.
 
 =====================  ====  ================================================================
 Register               Bits  Contents
@@ -461,35 +460,36 @@ then left by 14, in ``s + 5``, or ``average_r`` shifted left by 4 when the sampl
 register, which holds the duty from ``I + 9``. The next update starts in ``I + 13`` at the
 earliest, so ``level_r`` always sees the average after the duty before.
 
-A duty counts for the average only when it is the filter's own answer, so ``within_limits_r`` must
-be set and the boost of the sample must be 0. The boost register still holds the boost of the
-present sample in ``I + 9``. A duty that counts moves the average when its sample's ``V`` is 1 or
-while ``loaded_r`` is clear. ``loaded_r`` is the record of a load. It is set by a duty that counts
-from a run sample with ``V = 1`` and an error of at most 16 codes, which the boost stage registers
-beside the boost as ``error_small_r``, and that duty still moves the average itself. A rail
-therefore follows every duty that counts from its soft start until it regulates a load in run, and
-from then on learns only from samples whose phases all kept a positive valley. For example, after a load release the loop holds the duty at ``DMIN`` for many
+Step 8 of the interface specification (Compensator arithmetic) gives the rule for the average and
+the record of a load. In the duty stage a duty counts when ``within_limits_r`` is set and
+``boost_r`` is 0, and ``boost_r`` still holds the boost of the present sample in ``I + 9``.
+``loaded_r`` is the record. The boost stage registers ``|e| <= 16`` beside the boost as
+``error_small_r``, and the sample's ``V`` and soft-start bit come from ``cur_r``. The step of the
+average is decided with the ``loaded_r`` of the duty's own cycle, so a duty that sets the record
+still moves the average itself. A rail therefore follows every counted duty from its soft start
+until the record is set, and from then on learns only from samples whose phases all set their
+valley flag. For example, after a load release the loop holds the duty at ``DMIN`` for many
 samples, and none of those duties moves ``A``. At light load in diode emulation the traced duty
 settles well below the no-load duty with ``V = 0``, and ``A`` keeps the level of the last loaded
 stretch.
 
-The clamp choice is made by the first sample the rail accepts, which is the first sample of the
-soft start. The soft start clamps when that sample's ``VIN_GAIN`` acts as 0 and its trimmed code
-is above the active ``VTARGET`` in its hand-over cycle. ``clamp_chosen_r`` and ``clamp_kept_r``
-take the choice in that cycle and hold it until the rail stops accepting samples, so a later
-commit of ``VTARGET`` or ``VIN_GAIN`` does not change it. Every sample handed over in soft start
-latches the choice as its clamp bit, and a run sample latches 0.
+The clamp choice of step 6 is made by the first sample the rail accepts, which is the first sample
+of the soft start. In its hand-over cycle the choice comes straight from the compare of ``v`` with
+the active ``VTARGET`` and the test of the active ``VIN_GAIN``, and ``clamp_chosen_r`` and
+``clamp_kept_r`` take it at the end of that cycle and hold it until the rail stops accepting
+samples. Every sample handed over in soft start latches the choice as its clamp bit, and a run
+sample latches 0.
 
 The freeze is decided in ``I + 7``, the cycle in which the history stage already compares ``u``
 with both limits for the clamp. It needs in addition only the sign of ``f[n]`` in
 ``output_error_r`` and the clamp bit of the sample. In that cycle ``partial_r`` still holds
 ``p[n]``, because the ``b1`` product that starts the next partial sum arrives in ``I + 8``, so
 ``history_r`` takes ``partial_r`` for a frozen output. Otherwise it takes ``output_r``, or the
-clamped value for a sample with the clamp bit and for crossed limits. The same two compares and
-the compare of the limits with each other give ``within_limits_r``, registered with ``y_r``, so
-the average adds no compare to the clamp stage. ``y_r`` keeps the clamp at ``DMIN``
-and ``DMAX`` and feeds only the boost add and the duty clamp, so the duty path is the one it always
-was. With ``frozen_r`` set, ``partial_r`` starts from 0 in ``I + 8`` instead of taking the ``b1``
+clamped value for a sample with the clamp bit and for crossed limits. The same two compares and the
+compare of the limits with each other give ``within_limits_r``, registered with ``y_r``, so the
+average adds no compare to the clamp stage. ``y_r`` keeps the clamp at ``DMIN`` and ``DMAX`` and
+feeds only the boost add and the duty clamp, so the freeze and the average add nothing to the duty
+path. With ``frozen_r`` set, ``partial_r`` starts from 0 in ``I + 8`` instead of taking the ``b1``
 product, and the shift at the ``a1`` issue writes 0 into ``error1_r``. The ``b1`` product was
 formed from ``e'[n]``, and a frozen output enters the history with an error of 0, whose product is
 0.
@@ -612,6 +612,10 @@ popcount of registered bits, a compare and a mux) runs beside the rank counts th
 ``isolated`` and is the shorter of the two. A build with fewer phases keeps only
 ``NUM_PHASES - 1`` compares.
 
+A current above both levels clears the shed compare (``below_only = below_r && !above_r``), so it
+counts as above. At ``PHASE_MAX`` such a current neither adds nor counts toward a shed, because a
+shed there would only be undone by the sized add at the lower count.
+
 Fast add and hold-off
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -632,13 +636,15 @@ cycle before. This keeps a popcount off the update path, which already ends at t
 Isolation and restore
 ~~~~~~~~~~~~~~~~~~~~~
 
-Isolation is applied first. Every add of the update then fills toward one goal, and each
-candidate has a rank, the count of present phases and of candidates ahead of it. It is taken when
-its rank is below the goal. For a shedding phase the unused phases count as ahead, so each rank
-is still one popcount of two masks. An add needs ``N`` below its goal, and a shed needs ``N``
-above the minimum (load) or above the maximum (``PHASE_MAX``), so an add and a shed never happen
-in the same update. Taking a waking phase first in a shed means a shed never removes the last
-active phase, because a shed needs two present phases, and if none is waking all are active.
+Isolation is applied first. Every add of the update then fills toward one goal, and each candidate
+has a rank, the count of present phases and of candidates ahead of it. It is taken when its rank is
+below the goal. For a shedding phase the unused phases count as ahead, so each rank is still one
+popcount of two masks. A sized add and a load shed never meet, because of ``below_only``, and a
+fast add masks the load shed. Every other pair is kept apart by the counts, because an add needs
+``N`` below its goal and a shed needs ``N`` above the minimum (load) or above the maximum
+(``PHASE_MAX``). An add and a shed therefore never happen in the same update. Taking a waking phase
+first in a shed means a shed never removes the last active phase, because a shed needs two present
+phases, and if none is waking all are active.
 
 For example, take rail 0 with phases 0 to 3, ``PHASE_MIN = 2``, phases 0 and 1 active and 2 and 3
 off. If phase 1 is isolated while the rail is being shed, the isolation wins, the shed is dropped

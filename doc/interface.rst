@@ -251,27 +251,24 @@ saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift 
 ``lo = DMIN << 14`` and ``hi = DMAX << 14``, and the limits are crossed when ``DMIN`` is above
 ``DMAX``.
 
-1. Error: ``e[n] = sat16(T - D - v[n])``. ``T`` is the integer part of the slewed target and ``D``
-   the droop, both taken in the cycle the trimmed sample is handed to the compensator (4 cycles
-   after ``i_vadc_valid``) and held with it. A sample handed over 4 or more cycles after
-   ``rail_current_valid`` uses the droop of that current, an earlier one the droop before. The
-   filter sees the normalized error ``e'[n] = sat24((e[n] * G(Nd) + 8) >>> 4)``, which has eight
-   fraction bits. ``Nd`` is the rail's driving count (its phases in the active or shedding state)
-   in the hand-over cycle, held with the sample, and ``G`` is the table below. ``Nd = 0`` counts
-   as 1, so ``Nd = 0`` and ``Nd = 1`` have the same gain. Output ``n`` is at a change of gain when
-   ``G(Nd)`` of its sample differs from that of the output before it (the last update that
-   started, a sample replaced in the hold being no output). The first output after the rail begins
-   to accept samples is never at a change, and its gain is the one the next output compares with.
-   At a change the output error is ``f[n] = sat24((e[n] * G_prev + 8) >>> 4)``, with ``G_prev``
-   the gain of the output before, and otherwise ``f[n] = e'[n]``.
-2. Droop: ``D = min((R_LL * max(I_rail, 0)) >> 16, 4095)`` with ``R_LL`` from ``DROOP`` and
-   ``I_rail`` the rail current of the most recent boundary (``R_LL`` as it was when that current
-   arrived), recomputed by the time
-   ``rail_current_valid`` is followed by 4 cycles. ``D`` is 0 from the first cycle of a soft
-   start until the rail current of a boundary after that cycle arrives.
-   Each rail current arrives with its valley flag ``V`` (see `Captures`_), and a sample takes the
-   ``V`` of the rail current whose droop it uses, so ``V`` is 0 from the first cycle of a soft
-   start until the rail current of a boundary after that cycle arrives.
+1. Error: ``e[n] = sat16(T - D - v[n])``. ``T`` is the integer part of the slewed target and
+   ``D`` the droop, both taken in the cycle the trimmed sample is handed to the compensator (4
+   cycles after ``i_vadc_valid``) and held with it. The filter sees the normalized error
+   ``e'[n] = sat24((e[n] * G(Nd) + 8) >>> 4)``, which has eight fraction bits. ``Nd`` is the rail's
+   driving count (its phases in the active or shedding state) in the hand-over cycle, held with the
+   sample, and ``G`` is the table below. ``Nd = 0`` counts as 1, so ``Nd = 0`` and ``Nd = 1`` have
+   the same gain. Output ``n`` is at a change of gain when ``G(Nd)`` of its sample differs from
+   that of the output before it (the last update that started, a sample replaced in the hold being
+   no output). The first output after the rail begins to accept samples is never at a change, and
+   its gain is the one the next output compares with. At a change the output error is
+   ``f[n] = sat24((e[n] * G_prev + 8) >>> 4)``, with ``G_prev`` the gain of the output before, and
+   otherwise ``f[n] = e'[n]``.
+2. Droop: ``D = min((R_LL * max(I_rail, 0)) >> 16, 4095)`` with ``I_rail`` the rail current of a
+   boundary and ``R_LL`` the ``DROOP`` active when that current arrives. Each rail current arrives
+   with its valley flag ``V`` (see `Captures`_). A sample handed over 8 or more cycles after a
+   boundary takes the ``D`` and ``V`` of that boundary, an earlier one those of the boundary
+   before. From the first cycle of a soft start ``D`` and ``V`` are 0 until a sample takes them
+   from a boundary after that cycle.
 3. Products: each coefficient ``c`` multiplies a 32-bit operand. Error terms use ``e' << 8``,
    which for a whole number of codes is the error shifted left by 16, and output terms use the
    history value ``y``. A product is ``round20(c * operand)``.
@@ -382,32 +379,30 @@ at z = 1 keeps such a difference, so a load that makes the rail shed and add a p
 samples would walk the duty.
 
 ``R`` is the duty that holds ``T - D`` with no load, the preset formula with ``max(T - D, 0)`` in
-place of ``v``. The duty that holds a load on ``Nd`` phases lies above it by the drop across each phase,
-and that drop scales with the current per phase, so a rescale about ``R`` moves the history to
-where the new count carries the same load. Without a legal ``VIN_GAIN`` the controller has no
-input voltage, and ``R`` falls back to an average of the traced duty, which follows with a time
-constant of 256 outputs. At a steady load that level lies above the no-load duty by the drop at
-that load.
+place of ``v``. The duty that holds a load on ``Nd`` phases lies above it by the drop across each
+phase, and that drop scales with the current per phase, so a rescale about ``R`` moves the history
+to where the new count carries the same load. Without a legal ``VIN_GAIN`` the controller has no
+input voltage, and ``R`` falls back to an average of the traced duties that count (step 8), with a
+time constant of 256 of them. At a steady load that level lies above the no-load duty by the drop
+at that load.
 
-In run the average learns only from duties that the power stages apply as traced, taken near
-regulation. At light load the inductor current turns negative before each rise, so the high
-side's body diode conducts in the dead time before the rise, and the modulators widen a short
-pulse to ``MIN_ON`` or skip it below ``SKIP``. The loop then settles at a traced duty well below
-the no-load duty (about 2490 against 4369 at 2 MHz after a stretch at 1 A), and an average of it
-would start added phases too low at a fast add. A valley flag of 1 says that every driving phase
-pulsed in its latest period and kept a clearly positive current before its rise, so once the rail
-has carried such a load in run, ``A`` learns only from such samples and holds that level through a
-stretch at light load. A duty held at ``DMIN`` or ``DMAX`` (a load release frozen at ``DMIN``,
-say) or raised by boost is not the filter's answer, so it is left out. The ramp of a soft start
-draws a charging current that can set ``V`` with no load at all, and the output can still lag the
-target for a while after run begins, so only a run sample within 16 codes (8 mV) of the target
-sets the record. Until then the average follows every duty that counts. A rail that has not
-carried a load in run since it started therefore has no better level than its light-load duty,
-and a fast add after a start into light load without a legal ``VIN_GAIN`` still starts its phases
-low. The margin of a quarter of the ripple also sets how much load it takes to set ``V``. With the
-project's 150 nH phases at 0.8 V from 12 V a phase needs about 1.9 A at 2 MHz, 3.7 A at 1 MHz and
-9.3 A at 400 kHz, so at the lower frequencies a rail whose phases carry less than that keeps
-following its duty.
+Once the rail has a record of a load, the average learns only from counted duties of samples with
+``V = 1``. At light load the inductor current turns negative before each rise, so the high side's
+body diode conducts in the dead time before the rise, and the modulators widen a short pulse to
+``MIN_ON`` or skip it below ``SKIP``. The loop then settles at a traced duty well below the no-load
+duty, and an average of it would start added phases too low at a fast add. A valley flag of 1 says
+that every driving phase pulsed in its latest period and kept a clearly positive current before its
+rise, so an average of such samples keeps the level of the last loaded stretch through light load.
+A duty held at ``DMIN`` or ``DMAX`` (a load release frozen at ``DMIN``, say) or raised by boost is
+not the filter's answer, so it is left out. The ramp of a soft start draws a charging current that
+can set ``V`` with no load at all, and the output can still lag the target for a while after run
+begins, so only a run sample whose error is at most 16 codes (8 mV) sets the record. Until then the
+average follows every duty that counts. A rail that has not carried a load in run since it started
+therefore has no better level than its light-load duty, and a fast add after a start into light
+load without a legal ``VIN_GAIN`` still starts its phases low. The margin of a quarter of the
+ripple also sets how much load it takes to set ``V``. With the project's 150 nH phases at 0.8 V
+from 12 V a phase needs about 1.9 A at 2 MHz, 3.7 A at 1 MHz and 9.3 A at 400 kHz, so at the lower
+frequencies a rail whose phases carry less than that keeps following its duty.
 The average also weights the duties by sample rather than by the pulse edges that apply them, so
 with fewer driving phases than samples per period it differs a little from the applied duty.
 
@@ -460,8 +455,7 @@ wound-up history can then overshoot, and a ramp that reaches the target before a
 is taken leaves an unloaded output above the target until a load draws it down. With the preset on
 the first output is ``d0``, whose pulse lets the low side sink from the first period, so a ramp
 down freezes like any other soft start. A rescale in a clamped soft start can leave the history
-outside ``DMIN`` to ``DMAX``, and the next output clamps again as usual. With crossed limits the
-history takes ``hi`` and the traced duty is ``DMAX``.
+outside ``DMIN`` to ``DMAX``, and the next output clamps again as usual.
 
 The limits ``DMIN`` and ``DMAX``, the boost settings, ``Nd``, ``V``, ``VIN_GAIN`` (the active
 ``FEEDFORWARD`` field in the hand-over cycle) and whether the rail is in soft start are latched
@@ -505,7 +499,6 @@ active ``FEEDFORWARD`` field in cycle ``h`` (0 when it lies outside 6711 to 2982
   output. ``Y0`` in the history is rescaled like any history value, so a change of gain at
   output 1 rescales the ``Y0`` that stands for ``y[-1]``, and output 2 adds the product of ``a3``
   and the rescaled value.
-* Output 0 loads the duty average with ``A = d0 << 10`` (step 8).
 
 ``VIN_GAIN = 0`` turns the preset off, and then ``d0 = DMIN`` (``DMAX`` with crossed limits). With ``VIN_GAIN = 0`` and
 ``DMIN = 0`` the partial sum and the history start at zero, so the first output is
@@ -899,21 +892,24 @@ period average is
 
 ``i = ((valley + peak - 2 * ZERO) * GAIN + 4096) >>> 13``
 
-in current units, unless a capture is clipped, in which case the average keeps its previous
-value and the period is marked clipped. A phase's average restarts from zero when it starts
-driving again after being off or isolated. The rail current is the sum of the latest averages of
-the rail's active and shedding phases, taken at each boundary, because a shedding phase still
-carries current until its last period ends.
+in current units, with ``ZERO`` and ``GAIN`` from the phase's ``ITRIM`` in the cycle after the
+period ends (the cycle after its peak strobe, or after its phase start for a skipped period),
+unless a capture is clipped, in which case the average keeps its previous value and the period is
+marked clipped. A phase's average restarts from zero when it starts driving again after being off
+or isolated. The rail current is the sum of the latest averages of the rail's active and shedding
+phases, taken at each boundary, because a shedding phase still carries current until its last
+period ends.
 
 Each period average also gives a valley flag, which is 1 when the period had a pulse, neither
-capture is clipped and ``4 * (valley - ZERO) > peak - valley`` in raw codes with the phase's
-``ZERO``, so the current before the rise stays above zero by a quarter of the ripple seen. A phase
-keeps the flag of its latest period average with that average: a clipped period keeps both, and a
-phase whose average restarts from zero has its flag cleared until its next period average. At
-each boundary the rail's valley flag ``V`` is taken with the rail current from the same phases: it
-is 1 when at least one phase contributes to that rail current and every contributing phase has its
-flag set, and 0 otherwise. ``V`` travels with the rail current to the compensator, which uses it
-only for the duty average of step 8 of `Compensator arithmetic`_.
+capture is clipped and ``4 * (valley - ZERO) > peak - valley`` in raw codes with the ``ZERO`` of
+the period average, so the current before the rise stays above zero by a quarter of the ripple
+seen. A phase keeps the flag of its latest period average with that average: a clipped period keeps
+both, and a phase whose average restarts from zero has its flag cleared until its next period
+average. At each boundary the rail's valley flag ``V`` is taken with the rail current from the same
+phases: it is 1 when at least one phase contributes to that rail current and every contributing
+phase has its flag set, and 0 otherwise. The rail current and ``V`` of a boundary arrive 4 cycles
+after it, and the compensator uses ``V`` only for the duty average of step 8 of `Compensator
+arithmetic`_.
 
 A period counts when its phase is waking, active or shedding in the cycle of its falling edge,
 or of its phase start for a skipped period. A period is dropped when its phase is isolated before
@@ -1140,11 +1136,12 @@ fast add and ``PHASE_MAX`` shed in one update                                   
                                                                                          starts
 fast add during a hold-off                                                               the hold-off restarts
 first soft-start sample and commit of ``VTARGET``                                        ``T`` is loaded, the steps after it go to the new
-                                                                                         target
+                                                                                         target, and the clamp choice of step 6 compares
+                                                                                         ``v`` with the ``VTARGET`` active in cycle ``h``
 sample hand-over and commit of ``FEEDFORWARD``                                           the sample takes the ``VIN_GAIN`` active in its
                                                                                          hand-over cycle, so a commit whose boundary is that
-                                                                                         cycle acts from the next sample (for the preset, at
-                                                                                         the next soft start)
+                                                                                         cycle acts from the next sample (for the preset and
+                                                                                         the clamp choice of step 6, at the next soft start)
 sample hand-over and a change of the driving count in one cycle                          the sample takes the count of that cycle, a phase that
                                                                                          becomes active at the edge ending it is not counted
 change of gain and a frozen output on one sample                                         the output is frozen first and its history then
@@ -1153,8 +1150,9 @@ change of gain and a frozen output on one sample                                
 ``DUTY_LIMIT`` commit while the history lies outside the new limits                      the history is kept, and each sample uses the limits
                                                                                          latched with it
 end of acceptance and an update in flight                                                the clear wins, so the update writes neither the gain
-                                                                                         of the output before nor ``A``, even when its duty is
-                                                                                         still traced in the first cycle without acceptance
+                                                                                         of the output before nor ``A`` nor the record of a
+                                                                                         load, even when its duty is still traced in the
+                                                                                         first cycle without acceptance
 period start decided in the cycle the soft-start condition ends                          the period is normal
 OV and another rail fault in one cycle                                                   crowbar, both logged
 two rails faulting in one cycle                                                          both logged, rail 0 first
