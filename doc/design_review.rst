@@ -30,16 +30,22 @@ changed rule (a history that freezes while the output is beyond a limit in the d
 error, and a rescale of the history at a change of gain) before its RTL and added cases F1 to
 F10. The N rows now say how the kept rule answers them. A ninth round, of the change that ended
 the soft-start clamp and kept the duty average from falling at light load, added cases G1 to G18.
-Four reviewers worked through four versions in turn before the RTL: a freeze in every soft-start
-sample with an average gated by a valley flag, a clamp for a ramp down with an average gated by
-the pulse width, then by a valley flag with a ripple margin and a steady test (an error within
-16 codes). The fourth review's fixes (the clamp only with the preset off, and the record of a
-loaded rail taken in run only) were built, and a run in the project's testbench then failed on the
-steady test (G15). The next version counted the filter's own outputs instead, and a fifth
-reviewer worked through it before its RTL. The kept version adds that review's fix for the record
-(G16), which was not reviewed again. The
-closed-loop figures marked as a reviewer's come from that reviewer's own plant and coefficient
-set, the others from the project's testbench.
+Before the RTL four reviewers worked through it in turn, each on one version:
+
+* a freeze in every soft-start sample with an average gated by a valley flag,
+* a clamp for a ramp down with an average gated by the pulse width,
+* an average gated by a valley flag with a ripple margin and a steady test (an error within
+  16 codes),
+* the same with the fixes of the third review.
+
+The fixes of the fourth review (the clamp only with the preset off, and the record of a loaded
+rail taken in run only) were built, and a run in the project's testbench then failed on the
+steady test (G15). The next version counted the filter's own outputs instead, and one more
+reviewer (five in this round) worked through it before its RTL. The kept version adds that
+review's fix for the record (G16), which was not reviewed again. The later reviewers also
+checked the earlier cases, so some rows were found by several. The closed-loop figures marked as
+a reviewer's come from that reviewer's own plant and coefficient set, the others from the
+project's testbench.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
 fixes are part of the interface specification.
 
@@ -279,7 +285,7 @@ target, and medium where it corrupts a measurement or a record.
        SKIP-wide first pulses then sink current from a 90% pre-charge (S5), so
        ``prebias_start_90`` dips below its floor. The case is fixed instead by the release of the
        hold-off on a discharged start (S9).
-     - ``duty_clamp_windup``
+     - ``duty_clamp_windup`` (known failure on the large build)
    * - S2
      - The proposal removed the sentence that let the OV crowbar drive the low side in soft start.
      - high
@@ -305,23 +311,26 @@ target, and medium where it corrupts a measurement or a record.
        integrator catches up. After a hiccup restart with 20 A drawn the output is near 0.74 V
        when run begins.
      - medium
-     - Not adopted in this revision. Preloading the history with a duty from a nominal input
-       voltage needs a new register. Listed as a known weakness.
-     - ``hiccup_restart_recovers`` (known failure), ``prebias_start_90``
+     - Answered by the soft-start duty preset (``FEEDFORWARD.VIN_GAIN``, S29 to S48), which
+       starts the history at the duty ``d0`` of the first sample. With the preset off the history
+       starts at ``DMIN``.
+     - ``hiccup_restart_recovers``, ``prebias_start_90``
    * - S6
      - Run entry depends on ``T`` alone, so an output that cannot follow the ramp enters run
        below the target.
      - medium
      - Not adopted. UV reports such a rail, while a power-good condition on run entry would let
        a rail sit in soft start with UV masked.
-     - ``duty_clamp_windup``
+     - ``duty_clamp_windup`` (known failure on the large build)
    * - S7
      - A pre-charge between the target and OV at no load stays above the target, because no phase
        pulses and none sinks before its first pulse.
      - low
-     - No change. Below ``DMIN`` with the error pointing down the history is frozen, so nothing
-       winds up, and the output follows the load down until the loop pulses again.
-     - ``prebias_above_target``
+     - With the preset off, a soft start whose first sample lies above the target clamps the
+       history, so the negative errors enter, pulses come and their low sides pull the output
+       down (G1). A ramp that ends before any negative error enters still leaves it above (G4).
+       With the preset on the first output already pulses (G5).
+     - ``prebias_above_target``, ``preset_above_target``
    * - S8
      - No per-phase negative current limit is specified, so a long run of skipped periods with
        the low side on keeps building negative current.
@@ -338,8 +347,8 @@ target, and medium where it corrupts a measurement or a record.
        on a drain of the pre-charge was built on a copy and dropped, because it made the hiccup
        restart under 20 A worse (1432 codes at run entry against 1448). A current-based release
        was not adopted, because the modulator has no phase current.
-     - ``duty_clamp_windup``, ``hiccup_restart_recovers`` (known failure), ``prebias_start_30``,
-       ``prebias_start_90``
+     - ``duty_clamp_windup`` (known failure on the large build), ``hiccup_restart_recovers``,
+       ``prebias_start_30``, ``prebias_start_90``
    * - S10
      - One low sample (noise, a load blip) set a sticky flag and committed a no-load pre-charge to
        synchronous periods.
@@ -369,7 +378,7 @@ target, and medium where it corrupts a measurement or a record.
      - high
      - A release now happens only at or below 32 mV, before any duty has wound up, so there is
        no step. The windows of the covering tests measure it.
-     - ``duty_clamp_windup``, ``soft_start_regulates``
+     - ``duty_clamp_windup`` (known failure on the large build), ``soft_start_regulates``
    * - S15
      - With ``DMAX`` at 5.5% and run entered on ``T`` alone, the clamped start could still enter
        run below UV.
@@ -377,7 +386,7 @@ target, and medium where it corrupts a measurement or a record.
      - No change. The start from 0 V is released by its first sample, so the clamped output
        holds about 0.66 V, above the test's UV of 400 codes. A power-good condition stays out
        (S6).
-     - ``duty_clamp_windup``
+     - ``duty_clamp_windup`` (known failure on the large build)
    * - S16
      - The lag test ignores droop.
      - low
@@ -395,7 +404,7 @@ target, and medium where it corrupts a measurement or a record.
      - The width and sign of the lag compare were not given.
      - low
      - The release compares the 12-bit trimmed code with 64, unsigned.
-     - ``duty_clamp_windup``
+     - ``duty_clamp_windup`` (known failure on the large build)
    * - S19
      - It was open whether an OV in soft start keeps the rail in soft start with a stale flag.
      - low
@@ -408,23 +417,25 @@ target, and medium where it corrupts a measurement or a record.
      - The model takes the release from its own trimmed samples, which it also compares with
        the trace. The first low side after a release, at the first count of the next period, is
        not judged against the fall before it.
-     - ``vadc_timeout_hiccup``, ``duty_clamp_windup``
+     - ``vadc_timeout_hiccup``, ``duty_clamp_windup`` (known failure on the large build)
    * - S21
      - A loaded pre-charged start that is never released stays on the body-diode path until run,
        and holds a duty about the diode drop over the input voltage too high. At run every phase
        turns synchronous, and the average switch-node voltage steps by up to about 0.66 V, which
        risks OV. A load that appears in the middle of the ramp does the same.
      - high
-     - Not adopted. A fix needs the phase current in the modulator or a duty preset from the input
-       voltage, which is a new register (S5). Listed as a known weakness.
-     - ``hiccup_restart_recovers`` (known failure), ``prebias_hiccup_restart``
+     - Not adopted in the modulator, which has no phase current. With a legal ``VIN_GAIN`` a soft
+       start has no hold-off (S29), so the case arises only with the preset off, where it is
+       listed as a known issue.
+     - ``hiccup_restart_recovers``, ``prebias_hiccup_restart``
    * - S22
      - A release at near-zero duty turns a charged output synchronous and sinks current from it,
        with no bound on the reverse phase current.
      - high
      - Adopted. The drain release was dropped, so only a sample at or below 64 codes (32 mV)
        releases the low side, when no charge is left to sink.
-     - ``prebias_start_30``, ``prebias_start_90``, ``duty_clamp_windup``
+     - ``prebias_start_30``, ``prebias_start_90``, ``duty_clamp_windup`` (known failure on the
+       large build)
    * - S23
      - The drain test counted samples, not time, so at S = 12 a dip of a quarter period released
        a no-load pre-charge.
@@ -459,7 +470,7 @@ target, and medium where it corrupts a measurement or a record.
        so a period that began before it keeps its mode. Reverse current after a release is
        limited to what a 32 mV output can give. The first-pulse rule holds after every rise
        of a stage enable, a restart included (S4).
-     - ``vadc_timeout_hiccup``, ``duty_clamp_windup``
+     - ``vadc_timeout_hiccup``, ``duty_clamp_windup`` (known failure on the large build)
    * - S28
      - It was not stated that isolation and shedding take priority over a release.
      - low
@@ -669,7 +680,9 @@ target, and medium where it corrupts a measurement or a record.
        load, and soft starts from above target that did not settle, on a copy).
      - high
      - A frozen output enters the history as its partial sum with an error of 0, so a stretch above
-       target at ``DMIN`` holds the history still instead of winding it. Soft start keeps the clamp.
+       target at ``DMIN`` holds the history still instead of winding it. A soft start freezes as run
+       does, except one with the preset off whose first sample lies above the active ``VTARGET``,
+       which keeps the clamp (G1).
      - ``slew_down_light_load_no_ov``, ``prebias_above_target``, ``prebias_above_ov``
    * - N7
      - With the history below ``DMIN`` the boost, added to ``y >>> 14``, is swallowed.
@@ -740,7 +753,7 @@ target, and medium where it corrupts a measurement or a record.
        up. The interface specification states that ``Nd`` is latched in the hand-over cycle and
        that 0 counts as 1, and the verification document says that the reference is stepped from
        the model's history, so it checks one step's arithmetic and clamps.
-     - ``duty_clamp_windup``, ``shed_then_step_fast_add``
+     - ``duty_clamp_windup`` (known failure on the large build), ``shed_then_step_fast_add``
    * - F1
      - The level of the rescale taken from an average of the traced duty falls toward ``DMIN``
        after a stretch at light load in diode emulation. A fast add from one phase to twelve then
@@ -750,9 +763,11 @@ target, and medium where it corrupts a measurement or a record.
      - high
      - ``R`` is the duty that holds ``T - D`` with no load, ``(max(T - D, 0) * VIN_GAIN) >> 12``, when
        ``FEEDFORWARD.VIN_GAIN`` is legal. The average remains only as the level for a rail without
-       a legal ``VIN_GAIN``, and in run it learns only from the filter's own outputs whose phases
-       all kept a positive valley (G6 to G10, G15), so it holds the level of the last load through
-       a stretch at light load. A rail that has not carried a load keeps the weakness (G11).
+       a legal ``VIN_GAIN``, and it learns only from the filter's own outputs (G8, G9, G15). Once a
+       counting run duty with ``V = 1`` and ``|e| <= 16`` has set the record of a load (G10, G16),
+       it learns only from those whose phases all kept a positive valley (G6, G7), so it holds the
+       level of that load through a stretch at light load. A rail without the record keeps the
+       weakness (G11).
      - ``fast_add_load_step``, ``shed_then_step_fast_add``, ``load_step_as_shed_ends``,
        ``fast_add_after_light_load``, model self-checks
    * - F2
@@ -843,7 +858,9 @@ target, and medium where it corrupts a measurement or a record.
        entering run only after a sample reaches the target, which changes the modulators and the
        sequencing and was not taken here. Stated in the interface specification and listed as a
        known issue.
-     - none
+     - model self-check ``test_soft_start_and_crossed`` (the ramp-down clamp at ``DMAX`` and
+       ``DMIN``). ``prebias_above_target`` runs the clamp at the default ``SLEW`` of 1748, and no
+       top-level test runs a fast ``SLEW`` from above the target.
    * - G3
      - A clamp chosen by ``T`` above the committed target also caught a rising soft start after a
        commit lowered ``VTARGET`` below ``T``, and the output ran 132 codes above the ramp against
@@ -857,8 +874,10 @@ target, and medium where it corrupts a measurement or a record.
        leaves an unloaded preset-off output above the target, because the clamp then has nothing
        to let in. The design before this change does the same.
      - low
-     - Not mended, for the reason of G2. Stated in the interface specification.
-     - none
+     - Not mended, for the reason of G2. Stated in the interface specification and listed as a
+       known issue.
+     - model self-check ``test_soft_start_and_crossed`` (a run sample after a clamped soft start
+       freezes). No top-level test starts above the target with ``SLEW`` 0.
    * - G5
      - With the preset on, the ramp-down clamp also winds up, and a 1700-code pre-charge on two
        phases reached 1925 codes (a reviewer's). The preset's first output already pulses, so the
@@ -889,7 +908,8 @@ target, and medium where it corrupts a measurement or a record.
      - Only a duty that is the filter's own output counts, in either direction: limits not
        crossed, ``lo <= u <= hi`` and no boost. Once the rail has carried a load in run, a duty
        also needs ``V = 1``, so light-load transients no longer move the average.
-     - model self-checks
+     - model self-check ``test_average`` (limits on ``u``, crossed limits, boost, and ``V = 0``
+       holding ``A`` once the record is set). No top-level test runs the 5 ms of pulses.
    * - G9
      - After a load release the duty sits at ``DMIN`` while the phase currents are still positive,
        and an average gated only by the valley flag fell from 4802 to 3109 (a reviewer's).
@@ -935,9 +955,9 @@ target, and medium where it corrupts a measurement or a record.
        pumped through the body diode in the dead time to OV in two reviewers' plants, under the
        old rule and the new. Outside this change.
      - medium
-     - Not reproduced in the project's testbench, where ``preset_start_90_0a`` and
-       ``preset_above_target`` pass on twelve phases. Listed as noticed, not mended.
-     - ``preset_start_90_0a``, ``preset_above_target``
+     - Not mended. ``preset_start_90_0a`` and ``preset_above_target`` pass on twelve phases at
+       1 MHz, and no preset pre-charge test runs at 2 MHz. Listed as a known issue.
+     - ``preset_start_90_0a``, ``preset_above_target`` (1 MHz only)
    * - G15
      - The steady test starves the average. Without a legal ``VIN_GAIN`` a rail that sheds from
        twelve phases to one at 20 A at 2 MHz never comes within 16 codes of the target from its
@@ -945,8 +965,9 @@ target, and medium where it corrupts a measurement or a record.
        754, every shed rescaled the history about that level, and the output went into OV during
        the light-load stretch (``fast_add_after_light_load`` on the built RTL and the model).
      - high
-     - The steady test is replaced by the test of G8, which leaves out only the duties that are not
-       the filter's own output.
+     - The steady test no longer gates the average. A duty counts by the test of G8, which leaves
+       out only the duties that are not the filter's own output, and only the record needs
+       ``|e| <= 16`` (G16).
      - ``fast_add_after_light_load``
    * - G16
      - A record set by the first counting run duty with ``V = 1`` takes the ramp's charging current,
@@ -976,7 +997,9 @@ target, and medium where it corrupts a measurement or a record.
      - medium
      - Not mended. A programmable margin would be a new register. The thresholds are stated in the
        interface specification and the limit is listed with G11.
-     - none
+     - model self-check ``test_valley_flags`` (no flag at ``4 * (valley - ZERO)`` equal to
+       ``peak - valley``). No top-level test runs the case, because ``fast_add_after_light_load``
+       runs at 2 MHz.
 
 Droop-response and power-capping controller
 -------------------------------------------
