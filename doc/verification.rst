@@ -115,31 +115,40 @@ fails after 60,000 cycles (100 us) and prints the time taken.
 Running the tests
 ~~~~~~~~~~~~~~~~~
 
-``dv/run_top.py <build folder> [--build small|large] [pattern ...]`` builds both testbenches at
-once with Verilator, starts the runs of a build as soon as it is built, longest first by the times
-the last call left in ``times.txt``, compares traces with the model and prints
-``N passed, N failed``. The list of tests is the ``TESTS`` table of the runner. A test in that
-table can be marked as a known issue with a one-line reason (``known="..."``). It still runs,
-is reported as ``KNOWN-FAIL`` and does not fail the run, and when it passes the summary names it
-as a known issue that may be lifted.
+``dv/run_top.py <build folder> [--build small|large] [pattern ...]`` builds both testbenches at once
+with Verilator, starts the runs of a build as soon as it is built, longest first by the times the
+last call left in ``times.txt``, compares traces with the model and prints ``N passed, N failed``.
+The list of tests is the ``TESTS`` table of the runner, and ``--list`` prints it. It holds 118
+tests. The large build runs 114 of them and the small build 72, counting the five replays and the
+trace comparisons (two on the large build, one on the small), so a full run reports 186 results from
+183 simulations. A test in that table can be marked as a known issue with a one-line reason
+(``known="..."``). It still runs, is reported as ``KNOWN-FAIL`` and does not fail the run, and when
+it passes the summary names it as a known issue that may be lifted.
 
 Directed tests
 ~~~~~~~~~~~~~~
+
+The directed tests run on the large build. ``soft_start_regulates``, ``load_steps_and_slew``,
+``all_phases_regulate``, ``sharing_1m``, the register, refused-access, APB and reset tests,
+``restart_droop_boundary`` and ``slew_done_first_sample`` also run on the small one.
 
 ======================================  ==============================================================
 Test                                    Checks
 ======================================  ==============================================================
 soft_start_regulates                    one rail soft-starts to 0.8 V and holds it, duties against the model
 load_steps_and_slew                     load steps, a ramp and two voltage slews inside the window
-duty_clamp_windup                       duty held at DMAX while the output cannot reach its target,
-                                        recovery without overshoot after the release
+duty_clamp_windup                       with ``DMAX`` at 3600 at least a tenth of the duties sit on
+                                        it, none above, and the output stays below 0.72 V. After the
+                                        release the output stays within 1000 to 1640 codes and the
+                                        rail in run. A known failure, with its reason in
+                                        ``dv/run_top.py``
 freq_change_n4, freq_change_n12         period commits 1500 to 300 and back in mid-period, no two pulses
                                         in one period, widths and dropped pulses checked by the model
 bank_swap_coef_writes                   coefficient writes to both banks around swap boundaries
 rail_isolation_busy, _idle, _bit_exact  rail 1 through add and shed, load steps, a bank swap, slews, a
                                         stage fault and an OV; rail 0's trace lines identical to a run
                                         with rail 1 idle
-all_phases_regulate                     every phase of the build on rail 0 (small build too)
+all_phases_regulate                     every phase of the build on rail 0
 register_reset_values                   reset value of every register
 register_access_types                   RW, RO, W1C and W1 behaviour, byte strobes, sign extension
 refused_accesses                        every refused access of the interface specification (Refused
@@ -309,8 +318,9 @@ fast_add_after_light_load              large         The rail of ``load_step_as_
                                                      The fast add must fill the rail, no voltage sample may lie below
                                                      the UV code of 1300, and the output must stay within 1300 to
                                                      1800 codes with no fault and settle within 1%. Five runs, each
-                                                     from reset with its own light load and ADC timing seed, and the
-                                                     lowest sample and the extremes of each step are printed.
+                                                     from reset, pair light loads of 1, 0, 0.5, 1 and 2 A with ADC
+                                                     timing seeds 5, 2, 1, 1 and 4, and the lowest sample and the
+                                                     extremes of each step are printed.
 phase_level_toggle                     large, small  Rail 0 at 2 MHz with every phase of the build, ``VIN_GAIN`` for
                                                      12 V, ``WAKE`` 0, ``DEBOUNCE`` 1 and the fast add off. The shed
                                                      level (400, 25 A) lies above the add level (334, 20.9 A), so a
@@ -348,16 +358,18 @@ fast_add_dmin                          large, small  ``DMIN`` 0x0800 and the fas
 sized_add                              large, small  After shedding, a step to 200 A (100 A in the small build) adds
                                                      the phases the current calls for (5 of 12, 3 of 4) in one update
                                                      after the debounce, and the output settles within 1%.
-phase_max_between_levels               large, small  A rail at ``PHASE_MAX`` (4 in the small build, 6 on rail 1 of
-                                                     the large one) with ``AUTO`` and ``DEBOUNCE`` 2 carries a load
-                                                     from ``EN`` that lies above the add level and below the shed
-                                                     level at that count (135 A against 120 A and 150 A, 202 A
-                                                     against 180 A and 225 A). Such a current counts as above, so
-                                                     for 200 periods from run entry no enable may change and every
-                                                     ``STATUS`` read must show ``N`` and ``Nd`` at ``PHASE_MAX``.
+phase_max_between_levels               large, small  A rail at 1 MHz and ``PHASE_MAX`` (4 in the small build, 6 on
+                                                     rail 1 of the large one) with ``AUTO``, ``DEBOUNCE`` 2 and the
+                                                     fast add off carries a load from ``EN`` that lies above the add
+                                                     level and below the shed level at that count (135 A against
+                                                     120 A and 150 A, 202 A against 180 A and 225 A). Such a current
+                                                     counts as above, so for 200 periods from run entry no enable
+                                                     may change. ``STATUS``, read every 10 periods, must show run,
+                                                     normal protection and ``N`` and ``Nd`` at ``PHASE_MAX``.
                                                      ``TELEM_I`` must stay above the add level, and below the shed
                                                      level from 50 periods on, when the charge current of the soft
-                                                     start has left the average.
+                                                     start has left the average. Every phase of the rail ends
+                                                     active, with no fault record.
 uv_count_consecutive                   small         With ``UV_COUNT`` 4, three answered samples below UV are no
                                                      fault and four fault the rail into hiccup.
 window_narrow_after_commit             small         A narrower OV is committed with the target unchanged. A sample
@@ -370,9 +382,10 @@ window_narrow_after_commit             small         A narrower OV is committed 
 The add and shed monitor runs in every test that adds or sheds phases: ``shedding_ramp``,
 ``shed_during_slew``, ``shed_and_isolate_same_cycle``, ``last_phase_fault_replaced``,
 ``rail_isolation_busy``, ``shed_and_phase_loss_four``, ``shed_12_to_3_then_load_step``,
-``shed_then_full_load_400k``, ``shed_then_full_load_2m``, ``fast_add_and_hold``, ``sized_add``
-and ``phase_level_toggle``. Both rails faulting in the same cycle and all twelve stage faults in
-one cycle are covered by ``fault_log_burst``.
+``shed_then_full_load_400k``, ``shed_then_full_load_2m``, ``fast_add_and_hold``,
+``fast_add_load_step``, ``shed_then_step_fast_add``, ``load_step_as_shed_ends``,
+``fast_add_after_light_load``, ``sized_add`` and ``phase_level_toggle``. Both rails faulting in the
+same cycle and all twelve stage faults in one cycle are covered by ``fault_log_burst``.
 
 Soft-start preset tests
 -----------------------
@@ -419,12 +432,14 @@ preset_commit_at_first_sample      large, small  A ``FEEDFORWARD`` commit at the
 soft_start_into_load               large         Rail 0 as in ``load_release_two_phases`` (2 MHz, ``PHASE_MAX`` 2
                                                  with ``AUTO`` clear, the jittered ADC timing) starts from 0 V
                                                  into 40, 50 or 60 A of constant current, or a resistor that draws
-                                                 40 or 60 A at 0.8 V, each from reset. The testbench computes the
-                                                 slewed target from the first sample and ``SLEW`` and checks it
-                                                 once against ``SLEW_VALUE``. From the first hand-over to 20,000
-                                                 cycles into run the output must stay below that target plus 60
-                                                 codes (30 mV). The rail must enter run when the target reaches
-                                                 ``VTARGET``, with no fault record, and settle within 1%.
+                                                 40 or 60 A at 0.8 V, each from reset. The first duty is ``d0``.
+                                                 The testbench computes the slewed target from the first sample
+                                                 and ``SLEW`` and checks it once, halfway up, against
+                                                 ``SLEW_VALUE``. From the first hand-over to 20,000 cycles into
+                                                 run the output must stay below that target plus 60 codes
+                                                 (30 mV). The rail must enter run within 1,000 cycles after the
+                                                 target reaches ``VTARGET`` and then settle within 1%, inside
+                                                 1300 to 1800 codes, with no fault record.
 =================================  ============  ================================================================
 
 Design-review tests
@@ -537,23 +552,27 @@ Model self-checks
 
 ``make test-model`` runs ``dv/model/test_model.py`` and the floating-point reference below, and
 checks that the coefficient files and recorded sequences in ``dv/tests/cases`` match their
-generators. The self-checks hold the model to hand calculations from the specification.
+generators. The self-checks, in 28 groups, hold the model to hand calculations from the
+specification.
 
 On the compensator they cover the arithmetic helpers, the preset and its worked example, the freeze
 in run and in soft start, the clamp of a soft start with the choice taken from its first sample,
 crossed limits, the traced duty with boost, the duty average with the limits and boost that keep a
 duty out of it, ``V`` and the record, which only a run sample within 16 codes of the target sets,
-the level ``R``, and every change of driving count with its rescale. A plain writing of the steps of
-the interface specification (Compensator arithmetic), kept in the test file, also runs against the
-model over 100 random runs of 60 samples, with random limits, counts, soft-start choices, boost,
-``VIN_GAIN`` and ``V``.
+the level ``R``, and every change of driving count with its rescale. A light-load stretch on one
+phase shows that a rail with the record keeps the level of its load for a fast add to twelve phases
+while ``V`` is 0, and follows the light load down without the record or with ``V = 1``. A plain
+writing of the steps of the interface specification (Compensator arithmetic), kept in the test file,
+also runs against the model over 100 random runs of 60 samples, with random limits, counts,
+soft-start choices, boost, ``VIN_GAIN`` and ``V``.
 
 On the trace side they replay short synthetic traces: a clean one that must pass and altered ones
 that must fail, held and replaced samples, register read-back and refusals, the add and shed rule,
 dead phases, skipped periods, the droop timing, the end of a trace and the rail sequencing. The
-valley flags are checked on a small-build rail with low valleys and clipped and skipped periods,
-against a hand-worked ``V`` per boundary. In this revision the self-checks give 297 passed and 0
-failed.
+lowest phase keeps slot 0 and offset 0 at any ``N``, so its skipped periods are also placed after a
+higher phase has been shed, and a rail current one off there must be found. The valley flags are
+checked on a small-build rail with low valleys and clipped and skipped periods, against a
+hand-worked ``V`` per boundary. The self-checks give 297 passed and 0 failed.
 
 Tolerances
 ~~~~~~~~~~
@@ -919,7 +938,7 @@ drives it in that cycle. A rail current event (``EV_CURRENT``) carries the curre
 valley flag ``V``, which drive ``i_rail_current`` and ``i_rail_valley`` with
 ``i_rail_current_valid``. An ``EV_VTARGET`` event sets the rail's committed target and always comes
 with a commit in the same cycle. The committed target is 0 until a segment sets it. The generator
-counts the cases of the history rule and the duty average that the expected outputs reach
+counts the 56 cases of the history rule and the duty average that the expected outputs reach
 (``RULE_CASES``), and it fails when a run leaves one of them unreached.
 
 The stimulus covers two recorded sequences on rail 0 with droop, boost on rail 1, bank swaps with
@@ -942,11 +961,15 @@ sample.
 Further segments drive the history rule of the interface specification (Compensator arithmetic): a
 change of gain with its rescale, changes on outputs 1 and 2 of a soft start, the first with ``Y0``
 in the history, frozen outputs at ``DMIN`` and at ``DMAX``, a freeze and a change on the same
-output, crossed limits and a ``DUTY_LIMIT`` commit between two samples. They run with ``VIN_GAIN``
-for 12 V, so that the level of a rescale comes from the target, and with the preset off, so that it
-comes from the duty average, which the expected duties carry from its preset load on. A segment of
-145 samples then has driving counts that follow one another in every ordered pair of 1 to 12, so
-every entry of the ratio table is read at a change.
+output, crossed limits, and ``DUTY_LIMIT`` commits between two samples and during an update. They
+run with ``VIN_GAIN`` for 12 V, so that the level of a rescale comes from the target, and with the
+preset off, so that it comes from the duty average, which the expected duties carry from its preset
+load on. Other segments on rail 0 give errors that saturate the normalized error at ``Nd`` 1 and at
+``Nd`` 0 (which acts as 1), a driving count that changes before nearly every sample in soft start
+and in run, with held and replaced samples beside the changes, and ``VIN_GAIN`` moved in run while a
+sample waits in the hold and to values outside the legal range, with a droop that puts ``T - D``
+below 0 at a change to twelve phases. A segment of 145 samples then has driving counts that follow
+one another in every ordered pair of 1 to 12, so every entry of the ratio table is read at a change.
 
 Five scripted soft starts, each from a fault, drive the choice between clamp and freeze:
 
@@ -1002,6 +1025,10 @@ count      shed and add with share trims, one pulse per period, realignment with
 period     ``P`` from 600 to 1500 to 300 to 1500 at N = 4 and N = 12, every pulse
            with the width of its own period's ``P``
 priority   isolation, crowbar (low, enable never raised) and rail fault (off)
+soft       a period whose first count follows a cycle with ``i_soft_rising`` high drives
+           no low side, pulsed or skipped, with and without diode emulation, tried with
+           the level falling in the cycle before a period and in its first cycle, and
+           the crowbar drives low in a rising soft start
 =========  =========================================================================
 
 Over the whole log the checker also takes the skip decision from the on-time in force at each
