@@ -46,9 +46,10 @@ TESTS = [
     Test("soft_start_regulates", ("large", "small"), model=True),
     Test("load_steps_and_slew", ("large", "small"), model=True),
     Test("duty_clamp_windup", model=True,
-         known="after DMAX holds the output at 0.63 V the history is frozen, and when the limit is lifted "
-               "the filter answers the whole error at once, so the output overshoots past the test's "
-               "0.82 V to a sampled 1747 codes (0.874 V), as the model predicts. OV is at 0.90 V."),
+         known="DMAX holds the output at 0.63 V from the soft start on, so the history freezes from the "
+               "ramp onward, and when the limit is lifted the filter winds up from the frozen level. The "
+               "output overshoots to a sampled 1906 codes (0.953 V), OV at 1800 codes trips and the rail "
+               "hiccups, as the model predicts."),
     Test("freq_change_n4", model=True),
     Test("freq_change_n12", model=True),
     Test("bank_swap_coef_writes", model=True),
