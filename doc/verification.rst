@@ -1291,28 +1291,26 @@ Only the fast add can hit ``c_fast_add``, and only a voltage ADC timeout during 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The per-unit figures below come from ``scripts/coverage.py`` on the CI coverage run of an earlier
-revision, before the soft-start preset, the registered stage enable and the present coverage build
-(testbench lines uncounted, model at ``-O2``). That run held every test of its ``TESTS`` table in
-both builds (117 runs, known failures included) and the three runs of the unit testbenches, 120
-coverage files in all, and every cover point was hit. The README gives the totals of this
-revision.
+The per-unit figures below come from ``scripts/coverage.py`` on the coverage run of one
+``bash .ci/run`` of this revision. That run held every test of the ``TESTS`` table in both builds
+(183 simulations, known failures included) and the three runs of the unit testbenches, 186
+coverage files in all, and every cover point was hit.
 
 =========  ======================  ====================
 Unit       Lines                   Branches
 =========  ======================  ====================
-nvr_comp   349 of 350 (99.7%)      95 of 100 (95.0%)
-nvr_ctrl   499 of 511 (97.7%)      130 of 131 (99.2%)
-nvr_dpwm   297 of 300 (99.0%)      89 of 90 (98.9%)
+nvr_comp   726 of 727 (99.9%)      176 of 182 (96.7%)
+nvr_ctrl   516 of 528 (97.7%)      134 of 135 (99.3%)
+nvr_dpwm   288 of 296 (97.3%)      86 of 88 (97.7%)
 nvr_phase  278 of 278 (100%)       76 of 81 (93.8%)
 nvr_prot   267 of 269 (99.3%)      70 of 72 (97.2%)
-nvr_sense  312 of 312 (100%)       105 of 107 (98.1%)
+nvr_sense  332 of 332 (100%)       109 of 111 (98.2%)
 nvr_share  250 of 256 (97.7%)      46 of 48 (95.8%)
 nvr_sync   7 of 7 (100%)           2 of 2 (100%)
-total      2259 of 2283 (98.9%)    613 of 631 (97.1%)
+total      2664 of 2693 (98.9%)    699 of 719 (97.2%)
 =========  ======================  ====================
 
-The exclusion takes out 183 lines and 37 branches. Most of what is left open are saturation arms
+The exclusion takes out 508 lines and 160 branches. Most of what is left open are saturation arms
 (the MAC product, the error, the on-time sum, the share integrator and trim on the negative side,
 the UV and retry counters), the crossed duty limits (``DMIN`` above ``DMAX``), ``default`` arms of
 full case statements, and the reset-value function of the rail registers, which Verilator

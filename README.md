@@ -43,9 +43,12 @@ in its own section below.
   shared four-stage 24 by 32 bit MAC in fixed even and odd slots, anti-windup, load-line droop,
   nonlinear boost, duty clamps and two coefficient banks swapped at a period boundary. The error
   is scaled by 12 over the number of driving phases, so the loop gain does not fall with N, and a
-  change of that number rescales the filter history about the no-load duty, so the rail's drive
-  carries on unchanged. In run an output beyond `DMIN` or `DMAX` whose error points further out
-  freezes the history instead of clamping it, so no transient is cut. Coefficient sets for each sample count S and switching frequency are in `dv/tests/cases`.
+  change of that number rescales the filter history about the no-load duty from
+  `FEEDFORWARD.VIN_GAIN`, or without it about an average of the duty under load, so the rail's
+  drive carries on unchanged. An output beyond `DMIN` or `DMAX` whose error points further out
+  freezes the history instead of clamping it, in run and in soft start, so no transient is cut.
+  Only a soft start with the preset off whose first sample lies above `VTARGET` keeps the clamp.
+  Coefficient sets for each sample count S and switching frequency are in `dv/tests/cases`.
 - Dual-edge modulators with four-bit dither (1/9600 average resolution at 1 MHz), minimum on and
   off times, dead time, three-state outputs, light-load pulse skipping with diode emulation, and a
   switching frequency from 400 kHz to 2 MHz.
@@ -54,11 +57,11 @@ in its own section below.
 - Phase add sized by the rail current, a fast add of every healthy phase on a large error with a
   shed hold-off, shed with hysteresis and debounce, glitch-free re-interleaving, and replacement of
   an isolated phase from healthy reserves.
-- Pre-biased soft start: the ramp starts at the output's present voltage. With the input-voltage
-  gain `FEEDFORWARD.VIN_GAIN` set, the compensator history is preset to the duty `Vout / Vin` of
-  the first sample and every phase switches synchronously from its first pulse. Without it no low
-  side is driven while the ramp rises, and a start whose output reads discharged (32 mV or less)
-  switches both sides as in run.
+- Pre-biased soft start: the ramp starts at the output's present voltage. With a legal
+  input-voltage gain `FEEDFORWARD.VIN_GAIN` (6711 to 29826), the compensator history is preset to
+  the duty `Vout / Vin` of the first sample and every phase switches synchronously from its first
+  pulse. Without it no low side is driven while the ramp rises, and a start whose output reads
+  discharged (32 mV or less) switches both sides as in run.
 - Phase overcurrent cut, stage faults, dead-phase isolation (ripple, or a current clipped alone
   for a period while the peers carry current), ADC-timeout isolation, rail OV crowbar ended by a
   release sample or a voltage-ADC timeout, UV, hiccup or latch-off, and a 16-entry time-stamped
@@ -115,133 +118,141 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 ## Measured results
 
 Each figure names the make target that measured it. The test, coverage, proof and mutant figures
-come from one run of `bash .ci/run` on a clean clone of commit 2ccd03d. The synthesis, area,
+come from one run of `bash .ci/run` on a clean clone of commit df1292a. The synthesis, area,
 layout and gate-level figures come from the RTL, constraints and flow configuration of commit
-cd19986, which the commits after it up to 2ccd03d leave unchanged (they change documents, tests,
-the mutant runner and tables, and this README). The commits after 2ccd03d change this README, the `ci` value that `scripts/mutants.py draw` writes into new rows, and, with the same behaviour, where the mutant runner looks up a row's eqy settings and how two droop tests write one enable pattern. The tests and rows they touch were run again, but `bash .ci/run` was not.
-Targets are those of the requirements.
+516ca5b, which the commits after it leave unchanged (they change documents, the reason given for
+one known failure and this README). Targets are those of the requirements, except the cell
+estimates, the loop margins and the CI times, which come from the project's plan.
 
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint, both builds | no warning, every waiver with a reason | no warning from Verilator `-Wall` or slang, every RTL file in Verible's format | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Sense-to-duty latency, worst over every sample of every top-level test | 40 cycles | 19 cycles in every test but `irq_events`, which holds a sample behind another on purpose and sees 34 (the specification's bound for a held sample), and `restart_droop_boundary`, which sees 33. 18 to 19 in the model's comparison | `make coverage` (its test run) |
-| Rail isolation, rail 0 with rail 1 busy against rail 1 idle | bit-identical duties | 21,564 rail-0 trace lines identical | `make coverage` (`rail_isolation_bit_exact`) |
-| Current sharing, worst phase from the rail mean after settling, every sharing test | 3% of rating | 1.17% (`sharing_phase_counts`, four phases at 96 A) | `make coverage` (`sharing_*`) |
+| Sense-to-duty latency, worst over every sample of every top-level test | 40 cycles | 19 cycles in every test but `irq_events`, which holds a sample behind another on purpose and sees 34 (the specification's bound for a held sample), and `restart_droop_boundary`, which sees 33. 18 to 19 in the model's comparison, 33 for the held sample of `irq_events` | `make coverage` (its test run) |
+| Rail isolation, rail 0 with rail 1 busy against rail 1 idle | bit-identical duties | 21,548 rail-0 trace lines identical | `make coverage` (`rail_isolation_bit_exact`) |
+| Current sharing, worst phase from the rail mean after settling, every sharing test | 3% of rating | 0.79% (`sharing_phase_counts`, six phases at 144 A) | `make coverage` (`sharing_*`) |
 | Phase loss, stage fault and dead phase | off within two periods, the rest re-interleaved within four, rail inside its window, no drive until cleared | every bound held in `phase_loss_stage_fault`, `phase_loss_dead_phase`, `dead_phase_points_of_period` and `shed_and_phase_loss_four`. The tests check the bounds and print no time | `make coverage` (`phase_loss_*`, `dead_phase_*`) |
 | Shedding, load ramped down and up | count follows the hysteresis, no double or missing pulse | `shedding_ramp` passes with the add and shed monitor on | `make coverage` (`shedding_ramp`) |
 | Duty of the RTL against the bit-exact model | every duty identical | every duty identical in every model-checked test that passed, the recorded sequences replayed included | `make coverage` (its test run) |
-| Duty against the SciPy float reference, every recorded sequence, at N of 12 and 4, from a zero and from a preset start, and with N changing and `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N and 0.0635 x 2^-12 with N changing, 0.0015 x 2^-12 for the history, 0.312 x 2^-12 for the rescaled outputs and half an LSB of e' for the rescaled errors, 420,000 checks. 447 freezes fell within the tolerance of a limit, none decided the other way in fixed point | `make test` (`test-model`) |
+| Duty and duty average against the SciPy float reference, every recorded sequence, at N of 12, 4 and changing, from a zero and a preset start, in ramp downs with the preset on and off, with two altered coefficient sets and with `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N and 0.0634 x 2^-12 with N changing, 0.0015 x 2^-12 for the history, 0.312 x 2^-12 for the rescaled outputs, half an LSB of e' for the rescaled errors and 0.0396 x 2^-12 for the duty average, 735,000 checks. 465 freezes and 4,175 counted or uncounted duties fell within the tolerance of a limit, none decided the other way in fixed point | `make test` (`test-model`) |
 | Phase and gain margin of the coefficient sets, worst over every N of every set (S of 1, 2, 3, 4, 6 and 12 at 400 kHz, 1 MHz and 2 MHz) | 45 degrees, 6 dB | 49.1 degrees (S 4, 1 MHz), 6.9 dB (S 12, 400 kHz, one phase) | `make test` (`test-model`, `design_coefficients.py`) |
-| Unit testbenches | all pass | nvr_comp and nvr_dpwm, 275,443 checks passed | `make coverage` (its test run) |
-| Top-level tests, both builds | all pass | 180 passed and 2 known failures (below) | `make coverage` (its test run) |
-| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.9% of lines (2616 of 2645), 97.2% of branches (693 of 713), every cover point hit | `make coverage` (`scripts/coverage.py`) |
+| Unit testbenches | all pass | nvr_comp and nvr_dpwm, 276,683 checks passed | `make coverage` (its test run) |
+| Top-level tests, both builds | all pass | 184 passed and 2 known failures (below) | `make coverage` (its test run) |
+| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.9% of lines (2664 of 2693), 97.2% of branches (699 of 719), every cover point hit | `make coverage` (`scripts/coverage.py`) |
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
 | Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06, M10 and M25 proved equivalent by eqy, M09 waived | `make mutants` |
-| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 37 minutes on 8 cores with nothing else running, the DPC's tests and all 60 mutant rows included (the mutants 10 of them), against 18 minutes for the run of the previous revision. CPU time was not recorded and the run was not measured on 2 cores, so the 2-core figure is unknown. Four times the 8-core time would be 146 minutes | `bash .ci/run` |
-| Large build, cells and flops per unit | none set | see the table below, 188,801 cells and 17,814 flops with every module kept | `make area` |
-| Large build, flat synthesis | 30,000 to 45,000 cells (estimate) | 161,608 cells; setup before placement -2.8 ps at the slow corner (the ratio register through the high byte product of the history rescale in nvr_comp, so `make synth` ends with setup not met) and +383.8 ps at the fast corner; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
-| Small build, cells after synthesis | under 40,000 for a whole-block layout | 71,313 cells and 7,472 flops, counted from the netlist of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
-| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +1.9 ps (nvr_ctrl, the rail state flop to its port), see the table below | `make pnr` |
+| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 40 minutes on 8 cores, the DPC's tests and all 60 mutant rows included, with nothing else running but the last minute of a gate-level simulation at its start. CPU time was not recorded and the run was not measured on 2 cores | `bash .ci/run` |
+| Large build, cells and flops per unit | none set | see the table below, 187,837 cells and 17,986 flops with every module kept | `make area` |
+| Large build, flat synthesis | 600 MHz at both corners, 30,000 to 45,000 cells (estimate) | 160,975 cells; setup before placement +61.5 ps at the slow corner and +383.7 ps at the fast corner, so `make synth` ends with setup met; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
+| Small build, cells after synthesis | under 40,000 for a whole-block layout | 71,085 cells and 7,553 flops, from the cell count of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
+| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +1.9 ps (nvr_ctrl, from the input `i_prot_state` to the output `o_target` within the port budgets of `syn/constraints.sdc`), see the table below | `make pnr` |
 | Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` passes on the netlist (within 1% 11,476 cycles after the soft start, worst sense-to-duty latency 19 cycles) | `make gls` |
 
 Cells and flops per unit of the large build (`make area`). Keeping every module boundary costs
-about 27,000 cells against the flat synthesis of `make synth` (161,608 cells). The design
+about 27,000 cells against the flat synthesis of `make synth` (160,975 cells). The design
 description discusses which per-phase logic could be shared.
 
 | Unit | Cells | Flops |
 | --- | --- | --- |
-| nvr_comp | 44,191 | 3,164 |
+| nvr_comp | 41,313 | 3,302 |
 | nvr_dpwm | 39,739 | 3,388 |
-| nvr_sense | 28,456 | 3,274 |
+| nvr_sense | 29,916 | 3,308 |
 | nvr_ctrl | 24,744 | 3,561 |
-| nvr_share | 22,208 | 2,062 |
-| nvr_phase | 18,997 | 1,296 |
-| nvr_prot | 10,416 | 1,045 |
+| nvr_share | 22,299 | 2,062 |
+| nvr_phase | 19,271 | 1,296 |
+| nvr_prot | 10,505 | 1,045 |
 | nvr_sync | 50 | 24 |
-| total | 188,801 | 17,814 |
+| total | 187,837 | 17,986 |
 
 Layout of the small build unit by unit (`make pnr`, the units run side by side with
 `NVR_PNR_UNITS`), slack in picoseconds. Every unit has every net routed and no router DRC
-violation. Every unit was laid out from commit cd19986. The constraints give each unit port the share of the cycle its path leaves to it
-(see `syn/constraints.sdc`), and time the synchronized stage fault input of nvr_prot as the
-synchronous input it is.
+violation. Every unit was laid out from commit 516ca5b, whose RTL, constraints and flow
+configuration are those of the commits after it. The constraints give each unit port the share of
+the cycle its path leaves to it (see `syn/constraints.sdc`), and time the synchronized stage fault
+input of nvr_prot as the synchronous input it is. No ECO or metal-change script exists in the tree.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| nvr_comp | 25,765 | 3,178.6 | 21.8 | 79.3 | 272.2 | 14.1 | pass |
+| nvr_comp | 24,684 | 3,107.2 | 3.8 | 82.8 | 271.0 | 13.8 | pass |
 | nvr_dpwm | 10,947 | 1,403.8 | 71.7 | 62.5 | 187.8 | 16.6 | pass |
 | nvr_share | 11,913 | 1,478.7 | 83.8 | 56.8 | 305.8 | 17.6 | pass |
-| nvr_phase | 5,938 | 726.7 | 75.0 | 34.4 | 268.1 | 16.5 | pass |
+| nvr_phase | 6,234 | 761.5 | 60.6 | 31.9 | 268.2 | 18.0 | pass |
 | nvr_prot | 5,559 | 696.5 | 33.5 | 22.7 | 210.1 | 16.0 | pass |
-| nvr_sense | 11,394 | 1,430.2 | 89.2 | 65.3 | 225.9 | 16.3 | pass |
+| nvr_sense | 11,719 | 1,474.8 | 85.1 | 58.2 | 227.4 | 15.4 | pass |
 | nvr_ctrl | 14,305 | 1,788.8 | 1.9 | 62.8 | 153.8 | 17.0 | pass |
 
 ## Known issues
 
-Each line is a failing test, a missed target or something not built, with its reason. The
-failing tests stay in the suite as known failures, so they do not fail `make ci`.
+Each line is a failing test, a missed target, something not built or a limit of the design or of
+its checks, with its reason. The failing tests stay in the suite as known failures, so they do not
+fail `make ci`.
 
 - `shed_then_full_load_400k` fails on the large build. After shedding to three phases at 400 kHz,
   the step from 120 A to 480 A takes the output to 0.602 V, below UV at 0.650 V, and the rail
-  hiccups, as the model predicts from the ports. An added phase starts at its own slot offset with
-  a centred pulse, so its first pulse comes 1.2 to 2.9 us after the step. A calculation on a copy
-  of the plant, made before the history rescale, gave 127 to 179 mV of undershoot for an ideal
-  controller under that rule and the old error scaling at a duty limit of 87.5%, against the
-  150 mV the window allows, and a larger duty limit overshoots past OV in the test. The plant itself (3 mF, 0.2 mOhm ESR, a step in one cycle) allows 108 mV at
-  full duty. This is the second attempt at this target, so the miss is listed. The same step
-  passes at 2 MHz on both builds and at 400 kHz on the small build.
+  hiccups, as the model predicts from the ports (`make coverage`). An added phase starts at its
+  own slot offset with a centred pulse, so its first pulse comes 1.2 to 2.9 us after the step, and
+  a larger duty limit overshoots past OV in the test. The plant itself (3 mF, 0.2 mOhm ESR, a step
+  in one cycle) allows 108 mV at full duty. Two attempts at this target did not meet it, so the
+  miss is listed. The same step passes at 2 MHz on both builds and at 400 kHz on the small build.
+- `duty_clamp_windup` fails on the large build, and the rail leaves its window. A `DMAX` of 3600
+  holds the output at 0.63 V under 20 A from the soft start on, so the history freezes from the
+  ramp onward. When the limit is lifted the filter winds up from the frozen level, the output
+  overshoots past the test's bound of 0.82 V to a sampled 1906 codes (0.953 V), OV at 1800 codes
+  trips and the rail goes through the crowbar to hiccup, as the model predicts (`make coverage`).
+  A history clamped at `DMAX` would start the release nearer the duty the load needs, but a clamp
+  of the history cuts the filter's answer to a transient (design review N13).
 - `FEEDFORWARD.VIN_GAIN` is set by software, because the block has no input-voltage sense. The
   preset is meant for a setting within 10% of the stage input voltage. A setting far too high ends
   in OV, and one far too low pulls a pre-charged output down during soft start, where UV is masked
-  and nothing reports it (design review S41). A preset above a duty of about 0.42
-  does not hold with the default coefficients, because `a1 * Y0` saturates the accumulator.
-- Without `VIN_GAIN` the soft start keeps the older rule. A loaded pre-charged start that is never
-  read as discharged stays on the body-diode path until run, and every phase turns synchronous
-  when run begins (design review S21), and a pre-charge at no load is pulled down at run entry
-  (0.69 V lowest in `preset_gain_zero`, design review S46). With `VIN_GAIN` set neither shows in the preset tests
-  (`preset_start_*`, `preset_vin_*`).
-- `duty_clamp_windup` fails on the large build. While `DMAX` holds
-  the output at 0.63 V the history freezes, and when the limit is lifted the filter answers the
-  whole error at once, so the output overshoots past the test's own bound of 0.82 V to a sampled
-  1747 codes (0.874 V, with OV at 0.90 V), as the model predicts. The clamp of the history at `DMAX` that the test was written for avoided
-  this, but it cut the answer to a load step at one phase and took the rail below UV in
-  `shed_then_step_fast_add`.
-- The level about which a change of the driving count rescales the history is the no-load duty
-  from `VTARGET` and `FEEDFORWARD.VIN_GAIN`. A rail without a legal `VIN_GAIN` uses a running
-  average of its traced duty instead, which falls after a stretch at light load in diode
-  emulation, and a fast add after such a stretch then starts the new phases too low (a plant in the
-  review went to 0.577 V, design review F1). `VIN_GAIN` should therefore be set on every rail that
-  uses the fast add.
-- A shed decision at `PHASE_MAX` with a rail current above the add level and below the shed level
-  sheds a phase in the RTL while the model, following the interface specification, keeps it. A
-  first version of `phase_level_toggle` reached this on the large build. The test that stayed in
-  the suite enters the toggling range from below and does not reach it, so no test covers it.
-- `a1 * y` saturates the 32-bit product for a history above about 0.79 of full duty with the
-  default coefficient sets, which is inside the reset `DMAX` of 0.875, so a duty held near that
-  limit does not hold (design review N12). The history is no longer clamped at `DMAX` in run, so
-  it can reach that range whenever the error points back inside the limits.
-- `make synth` ends with setup not met. Before placement, with ideal clocks, the path from the
-  ratio register through the high byte product of the history rescale in nvr_comp misses the slow
-  corner by 2.8 ps in the flat synthesis of the large build. Four nibble products summed in pairs
-  in the same stage came out at -185.1 ps, so the byte products were kept after these two
-  attempts. The unit layout, which repairs timing after placement, is the sign-off (table above).
+  and nothing reports it (design review S41).
+- Without a legal `VIN_GAIN` a pre-charged soft start drives no low side while the ramp rises. A
+  loaded pre-charge that is never read as discharged stays on the body-diode path until run, where
+  every phase turns synchronous at once (design review S21), and a pre-charge at no load is pulled
+  down at run entry (0.69 V lowest sample in `preset_gain_zero`, `make coverage`, design review
+  S46). With `VIN_GAIN` set neither shows in the preset tests (`preset_start_*`, `preset_vin_*`).
+- Without a legal `VIN_GAIN` a change of the driving count rescales the history about an average
+  of the traced duty. Once a run sample within 16 codes of its target and with every valley flag
+  set has set the rail's record of a load, the average learns only from samples whose driving
+  phases all kept a clearly positive valley current, so it holds through a stretch at light load.
+  A rail that has not reached that point since its start keeps its light-load level, and a fast
+  add then starts the new phases too low (design review G11). The same happens after a load pulse
+  too short to move the average (G17), and at loads below about 1.9 A per phase at 2 MHz, 3.7 A at
+  1 MHz and 9.3 A at 400 kHz, which never set the valley flag (G18). The average weights duties by
+  sample, so with fewer driving phases than samples per period it differs a little from the
+  applied duty (G12). A legal `VIN_GAIN` avoids all of this.
+- A soft start with the preset off whose first sample lies above `VTARGET` keeps the clamp of the
+  history, because a phase never sinks before it has sourced and a frozen history would give no
+  first pulse. With a fast `SLEW` the wound-up history can overshoot (into OV at 0x2000 in a
+  reviewer's plant), and a ramp that ends before any negative error is taken leaves an unloaded
+  output above the target until a load draws it down (design review G2, G4). The preset avoids
+  both.
+- In two reviewers' plants a no-load pre-charge on twelve phases at 2 MHz with `MIN_ON` 16 and the
+  preset on was pumped through the body diodes into OV. The preset pre-charge tests run at 1 MHz
+  and pass, and no test runs the case at 2 MHz (design review G14).
+- `a1 * y` saturates the 32-bit partial sum for a history above 2 / a1 of full duty, which from
+  the coefficient files is 0.84 for the default set and 0.73 for S 12 at 2 MHz, inside the reset
+  `DMAX` of 0.875. A preset or a duty held near that limit therefore does not hold (design review
+  N12). A frozen history is not clamped at `DMAX`, so it can reach that range whenever the error
+  points back inside the limits.
+- A phase added again before the period average of its last period is written takes that period
+  as its latest in the RTL, while the interface specification and the model restart its average
+  from zero. No test has shown the difference.
+- No test sheds while a phase is waking, and none commits `PHASE_MAX` in the cycle of a fast add
+  (design review C1, C3).
 - The large build synthesizes to far more cells than the 30,000 to 45,000 estimate, and the small
   build to more than 40,000, so the layout runs unit by unit.
 - The model computes every expected value from the ports, but where the specification leaves a
   cycle open (the cycle a fault is raised, a clear's start, `SWAP_DONE`) it accepts a window and
   aligns to lines of the design's trace (trimmed sample, slewed target, commit, rail state and
-  driving count). The windows are listed in the verification
-  document under Tolerances. Where it cannot place a phase's skipped periods it bounds the droop by
-  a range, and a range of 16 codes or more is tried at its two ends only.
+  driving count). The windows are listed in the verification document under Tolerances. Where it
+  cannot place a phase's skipped periods it bounds the droop by a range, and a range of 16 codes
+  or more is tried at its two ends only.
 - No per-phase negative current limit is specified (design review S8).
 - The add and shed monitor exempts a skipped period on the lowest duty seen since the phase's
   last rise, so a pulse dropped in a period whose duty falls to 0 later is not reported. The
   model does not check pulse placement either.
-- `bash .ci/run` took 37 minutes on 8 cores against the aim of 30. The run of the previous
-  revision took 18 minutes. This revision adds the eqy rows and the ten DPC rows that used to
-  stay out of CI (the whole mutant step took 10 minutes of this run), and where the rest of the
-  difference comes from was not traced. No run on 2 cores has been measured, so it is not shown that CI fits 120 minutes there.
+- `bash .ci/run` took 40 minutes on 8 cores against the aim of 30. No run on 2 cores has been
+  measured, so it is not shown that CI fits 120 minutes there.
 
 ## Droop-response and power-capping controller
 
@@ -300,7 +311,7 @@ Measured results of the DPC. Targets are those of the plan.
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint and elaboration, both builds | no warning, no latch but the clock gates, no loop, undriven or multiply driven net | none | `make lint`, `make elab` |
-| Top-level tests, both builds, every model-checked run against the model | all pass | 93 of 93 runs pass (49 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of 2ccd03d) |
+| Top-level tests, both builds, every model-checked run against the model | all pass | 93 of 93 runs pass (49 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of df1292a) |
 | Droop response | first forced-withheld edge exactly 3 cycles after the emergency code | exactly 3 cycles in every entry of every test, every domain | `make test-dpc-top` (`droop_response`, `emergency_full_ratio`, monitor) |
 | Edge spacing and floor | fewer than 1 edge of error at a constant ratio (2 more per forced skip), at most 64 cycles between enabled edges, 128 across a forced skip | worst spread 0.99998 edges, longest gaps 64 and 128 cycles | `make test-dpc-top` (`edge_spacing`, `ringing_at_floor`, monitor) |
 | Recovery | never faster than `RAMP_STEP` per `RAMP_INTERVAL` | every rise at most one step and at least one interval after the last, with settings of 0 and 1 included (for example 20 rises of at most 3,000 at least 10 cycles apart) | `make test-dpc-top` (`recovery_rate`, monitor) |
