@@ -110,6 +110,7 @@ TESTS = [
     Test("iadc_clipped_averages_held", model=True),
     Test("shed_and_phase_loss_four", ("small",), model=True),
     Test("freq_change_one_pulse_per_period", ("large", "small"), model=True),
+    Test("commit_after_period_change", ("large", "small"), model=True),
     Test("reset_mid_hiccup_and_commit", ("large", "small"), model=True),
     Test("shed_12_to_3_then_load_step", model=True),
     Test("sharing_phase_counts", model=True),

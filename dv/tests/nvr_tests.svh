@@ -67,6 +67,7 @@ logic test_started = 1'b0;
 `NVR_TEST(iadc_clipped_averages_held)
 `NVR_TEST(shed_and_phase_loss_four)
 `NVR_TEST(freq_change_one_pulse_per_period)
+`NVR_TEST(commit_after_period_change)
 `NVR_TEST(reset_mid_hiccup_and_commit)
 `NVR_TEST(hiccup_restart_recovers)
 `NVR_TEST(shed_12_to_3_then_load_step)

@@ -424,3 +424,154 @@ task automatic test_replay_case();
   cycles(100);
   vadc_external[0] <= 1'b0;
 endtask
+
+// Commit timing after a change of P, at o_irq and in STATUS
+
+longint timing_clock = 0;
+longint timing_boundaries[$];
+longint timing_request = -1;
+longint timing_irq_rise = -1;
+longint timing_last_pending = -1;
+longint timing_first_clear = -1;
+logic timing_irq_q = 1'b0;
+
+// Cycles as the trace counts them. A boundary is the cycle before its request, and a read or write
+// is judged in its first access cycle, the cycle before it completes.
+always @(posedge clk) begin
+  if (!rst_n) begin
+    timing_clock = 0;
+    timing_boundaries.delete();
+    timing_request = -1;
+    timing_irq_rise = -1;
+    timing_last_pending = -1;
+    timing_first_clear = -1;
+    timing_irq_q = 1'b0;
+  end else begin
+    if (vadc_start[0] && grid_boundary[0]) timing_boundaries.push_back(timing_clock - 1);
+    if (irq && !timing_irq_q) timing_irq_rise = timing_clock;
+    if (psel && penable && pready && !pslverr && paddr == rail_reg(0, RREG_CTRL) && pwrite && pstrb[1] &&
+        pwdata[CTRL_COMMIT_BIT])
+      timing_request = timing_clock - 1;
+    if (psel && penable && pready && !pwrite && paddr == rail_reg(0, RREG_STATUS)) begin
+      if (prdata[STATUS_COMMIT_PENDING_BIT]) timing_last_pending = timing_clock - 1;
+      else if (timing_first_clear < 0) timing_first_clear = timing_clock - 1;
+    end
+    timing_irq_q = irq;
+    timing_clock++;
+  end
+end
+
+function automatic logic timing_seen(input longint boundary);
+  foreach (timing_boundaries[k]) if (timing_boundaries[k] == boundary) return 1'b1;
+  return 1'b0;
+endfunction
+
+// A commit of rail 0 must move at the first boundary after both the request and ready, on the grid
+// of P from base. COMMIT_PENDING falls in the cycle after that boundary, the commit-done bit follows
+// a cycle later and o_irq one more, so o_irq rises exactly 3 cycles after the boundary.
+task automatic timed_commit(input longint base, input int period, input longint ready, input string what,
+                            output longint moved);
+  logic [31:0] status;
+  longint request;
+  longint threshold;
+  longint expected;
+  longint limit;
+
+  timing_irq_rise = -1;
+  timing_last_pending = -1;
+  timing_first_clear = -1;
+  wr(rail_reg(0, RREG_CTRL), (1 << CTRL_COMMIT_BIT) | 1);
+  request = timing_request;
+  threshold = request > ready ? request : ready;
+  expected = base + longint'(period) * ((threshold - base) / period + 1);
+  check(expected - threshold >= 8,
+        $sformatf("%s: the commit waits for cycle %0d, only %0d cycles before the boundary at %0d", what, threshold,
+                  expected - threshold, expected));
+
+  // Poll STATUS back to back
+  limit = expected + 3000;
+  apb_back_to_back = 1'b1;
+  do rd(rail_reg(0, RREG_STATUS), status); while (status[STATUS_COMMIT_PENDING_BIT] && timing_clock < limit);
+  apb_back_to_back = 1'b0;
+  for (int k = 0; k < 8 && timing_irq_rise < 0; k++) @(posedge clk);
+  cycles(2);
+
+  $display("%s: requested %0d cycles after the base boundary, o_irq at +%0d, expected +%0d", what, request - base,
+           timing_irq_rise - base, expected + 3 - base);
+  check(!status[STATUS_COMMIT_PENDING_BIT], $sformatf("%s: commit still pending %0d cycles after the request", what,
+                                                       timing_clock - request));
+  check(timing_irq_rise == expected + 3,
+        $sformatf("%s: o_irq rose %0d cycles after the base boundary, expected %0d (boundary +%0d)", what,
+                  timing_irq_rise - base, expected + 3 - base, expected - base));
+  check(timing_last_pending < expected + 1 && timing_first_clear >= expected + 1,
+        $sformatf("%s: COMMIT_PENDING last seen at +%0d and first clear at +%0d, expected to fall at +%0d", what,
+                  timing_last_pending - base, timing_first_clear - base, expected + 1 - base));
+  check(timing_seen(expected), $sformatf("%s: no boundary request at +%0d", what, expected + 1 - base));
+  moved = expected;
+  wr(REG_IRQ_STATUS, 1 << IRQ_COMMIT_DONE_LSB);
+endtask
+
+// P goes from 1500 to a short period at boundary B, and the phases finish their 1500-count periods
+// until B + (N - 1) * step(N). Commits that leave P alone still move at the next boundary, and one
+// that changes P back to 1500 waits for the first boundary after the last slot has started.
+task automatic period_change_round(input int short_period, input logic leave_alone);
+  logic [NUM_PHASES-1:0] all_phases;
+  longint previous;
+  longint base;
+  longint last_start;
+  longint moved;
+  int step;
+  all_phases = '1;
+
+  // Slots in place at 1500 before the change
+  check_reinterleaved(all_phases, 1500);
+  step = (1500 * (65536 / NUM_PHASES)) >> 16;
+
+  // Short P from the next boundary on
+  wait_grid(0, 700);
+  previous = timing_boundaries[$];
+  wr(rail_reg(0, RREG_PERIOD), short_period);
+  timed_commit(previous, 1500, -1, $sformatf("P 1500 to %0d", short_period), base);
+  last_start = base + (NUM_PHASES - 1) * step;
+
+  // P left alone
+  if (leave_alone) begin
+    timed_commit(base, short_period, -1, "nothing changed", moved);
+    wr(rail_reg(0, RREG_PERIOD), short_period);
+    wr(rail_reg(0, RREG_SLEW), 2000);
+    timed_commit(base, short_period, -1, "PERIOD rewritten and SLEW changed", moved);
+  end
+
+  // P back to 1500
+  wr(rail_reg(0, RREG_PERIOD), 1500);
+  timed_commit(base, short_period, last_start, $sformatf("P %0d to 1500", short_period), moved);
+endtask
+
+task automatic test_commit_after_period_change();
+  int settled;
+
+  // Rail 0 on every phase at 1500
+  apply_reset();
+  setup_phases();
+  setup_map('1, '0);
+  setup_rail(0, 1500);
+  wr(rail_reg(0, RREG_PHASE_CTRL), (4 << 16) | (4 << 8) | (NUM_PHASES << 4) | 1);
+  commit(0);
+
+  u_plant.set_load(0, 5.0 * NUM_PHASES, 0.0);
+  enable_rail(0);
+  wait_state(0, RAIL_RUN);
+  settle_to_target(0, 150000, "before the commits", settled);
+
+  window(0, 1400, 1800);
+  arm_irq(1 << IRQ_COMMIT_DONE_LSB);
+
+  period_change_round(300, 1'b1);
+  cycles(3 * 1500);
+  period_change_round(400, 1'b0);
+  cycles(3 * 1500);
+
+  window_off(0);
+  $display("rail 0 between %0.4f V and %0.4f V through the commits", vout_min[0], vout_max[0]);
+  expect_state(0, RAIL_RUN, PROT_NORMAL, "after the commits");
+endtask
