@@ -95,6 +95,7 @@ TESTS = [
     Test("random_loads_seed3", ("large", "small"), model=True, bench="random_loads", plusargs=["+SEED=3"]),
     Test("random_loads_seed4", ("large", "small"), model=True, bench="random_loads", plusargs=["+SEED=4"]),
     Test("overcurrent_cycle_by_cycle", model=True),
+    Test("overcurrent_after_fall", ("large", "small"), model=True),
     Test("vadc_timeout_hiccup", model=True),
     Test("uv_count_consecutive", ("small",), model=True),
     Test("window_narrow_after_commit", ("small",), model=True),

@@ -55,6 +55,7 @@ logic test_started = 1'b0;
 `NVR_TEST(random_registers)
 `NVR_TEST(random_loads)
 `NVR_TEST(overcurrent_cycle_by_cycle)
+`NVR_TEST(overcurrent_after_fall)
 `NVR_TEST(vadc_timeout_hiccup)
 `NVR_TEST(vadc_timeout_latch)
 `NVR_TEST(iadc_timeout_hiccup)

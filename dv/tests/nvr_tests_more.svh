@@ -419,6 +419,162 @@ task automatic test_overcurrent_cycle_by_cycle();
   window_off(0);
 endtask
 
+// Overcurrent codes in the off-time after the fall
+
+localparam int OVERCURRENT_LIMIT = 800;
+localparam int OVERCURRENT_CODE = OVERCURRENT_LIMIT + 1;
+localparam int OVERCURRENT_MARGIN = 16;
+
+// One period of a phase at its ports, entered at the count before its slot offset. With after_fall
+// the code goes over the limit from a strobe interval past the fall, which keeps the peak capture a
+// real sample, to a margin before the next start. A nonzero before_rise forces it instead from a
+// margin past the start to a margin before that count.
+task automatic overcurrent_period(input int phase, input logic after_fall, input int before_rise,
+                                  output int rises, output int rise_at, output int width, output int strobes,
+                                  output int first_strobe, output int last_strobe);
+  int period;
+  int latency;
+  int force_on;
+  int force_off;
+  logic high_before;
+  period = active[0][RREG_PERIOD/4] & 32'h7FF;
+  latency = iadc_latency[phase];
+  rises = 0;
+  rise_at = -1;
+  width = 0;
+  strobes = 0;
+  first_strobe = -1;
+  last_strobe = -1;
+  force_on = -1;
+  force_off = -1;
+  if (after_fall) force_off = period - OVERCURRENT_MARGIN - latency - 1;
+  if (before_rise > 0) begin
+    force_on = OVERCURRENT_MARGIN;
+    force_off = before_rise - OVERCURRENT_MARGIN - latency - 1;
+  end
+  high_before = pwm_high[phase];
+
+  for (int k = 0; k < period; k++) begin
+    @(posedge clk);
+
+    // Pulse edges
+    if (pwm_high[phase] && !high_before) begin
+      rises++;
+      if (rise_at < 0) rise_at = k;
+    end
+    if (!pwm_high[phase] && high_before && rise_at >= 0 && width == 0) begin
+      width = k - rise_at;
+      if (after_fall) force_on = k + iadc_interval[phase] + latency + 4;
+    end
+    high_before = pwm_high[phase];
+
+    // Over-limit strobes
+    if (iadc_valid[phase] && int'(iadc_data[phase]) > OVERCURRENT_LIMIT) begin
+      strobes++;
+      if (first_strobe < 0) first_strobe = k;
+      last_strobe = k;
+    end
+
+    if (k == force_on) iadc_forced[phase] = OVERCURRENT_CODE;
+    if (k == force_off) iadc_forced[phase] = -1;
+  end
+  iadc_forced[phase] = -1;
+endtask
+
+task automatic test_overcurrent_after_fall();
+  int period;
+  int slots;
+  int step;
+  int victims[2];
+  int phase;
+  int start;
+  int count_before;
+  int count_after;
+  int rises;
+  int rise_at;
+  int width;
+  int strobes;
+  int first_strobe;
+  int last_strobe;
+  int natural_rise;
+  int natural_width;
+  apply_reset();
+  setup_phases(2);
+  setup_default_map();
+  setup_rail(0);
+  period = active[0][RREG_PERIOD/4] & 32'h7FF;
+
+  // Slot 1 and the last slot of rail 0, whose period runs across the boundary
+  slots = $countones(rail_phases(0));
+  step = (period * (65536 / slots)) >> 16;
+  victims = '{1, slots - 1};
+
+  // A fast ADC on one victim puts many strobes in each window, the other keeps the default
+  iadc_interval[victims[0]] = 3;
+  foreach (victims[v]) wr(phase_reg(victims[v], PREG_OC_LIMIT), OVERCURRENT_LIMIT);
+  u_plant.set_load(0, 30.0, 0.0);
+  enable_rail(0);
+  wait_state(0, RAIL_RUN);
+  settle(20000);
+  window(0, 1500, 1700);
+
+  for (int v = 0; v < 2; v++) begin
+    phase = victims[v];
+    start = (phase * step + period - 1) % period;
+    read_field(phase_reg(phase, PREG_OC_COUNT), count_before);
+    check(count_before == 0, $sformatf("phase %0d: OC_COUNT %0d before any forced code", phase, count_before));
+
+    // Undisturbed period
+    wait_grid(0, start);
+    overcurrent_period(phase, 1'b0, 0, rises, natural_rise, natural_width, strobes, first_strobe, last_strobe);
+    check(rises == 1 && natural_width > 20 && strobes == 0,
+          $sformatf("phase %0d undisturbed: %0d rises, width %0d, %0d over-limit strobes", phase, rises,
+                    natural_width, strobes));
+    $display("phase %0d rises at count %0d of its period, %0d counts wide", phase, natural_rise, natural_width);
+
+    // Four periods over the limit after the fall, then one clean
+    for (int n = 0; n <= 4; n++) begin
+      overcurrent_period(phase, n < 4, 0, rises, rise_at, width, strobes, first_strobe, last_strobe);
+      check(rises == 1 && rise_at >= natural_rise - 4 && rise_at <= natural_rise + 4 &&
+            width >= natural_width - 4 && width <= natural_width + 4,
+            $sformatf("phase %0d period %0d: %0d rises, rise at %0d and width %0d, natural %0d and %0d", phase, n,
+                      rises, rise_at, width, natural_rise, natural_width));
+      check(rise_at == period / 2 - (width + 1) / 2,
+            $sformatf("phase %0d period %0d: a pulse %0d wide rises at count %0d, centred at %0d", phase, n, width,
+                      rise_at, period / 2 - (width + 1) / 2));
+      if (n < 4)
+        check(strobes >= 4 && first_strobe > rise_at + width + iadc_interval[phase] &&
+              last_strobe < period - OVERCURRENT_MARGIN / 2,
+              $sformatf("phase %0d period %0d: %0d over-limit strobes from %0d to %0d, fall at %0d", phase, n, strobes,
+                        first_strobe, last_strobe, rise_at + width));
+      else check(strobes == 0, $sformatf("phase %0d: %0d over-limit strobes after the release", phase, strobes));
+    end
+    read_field(phase_reg(phase, PREG_OC_COUNT), count_after);
+    check(count_after == count_before,
+          $sformatf("phase %0d: OC_COUNT %0d after codes in the off-time, expected %0d", phase, count_after,
+                    count_before));
+
+    // Same code before the rise
+    read_field(phase_reg(phase, PREG_OC_COUNT), count_before);
+    wait_grid(0, start);
+    overcurrent_period(phase, 1'b0, natural_rise, rises, rise_at, width, strobes, first_strobe, last_strobe);
+    check(rises == 0 && strobes >= 4 && first_strobe >= OVERCURRENT_MARGIN &&
+          last_strobe < natural_rise - OVERCURRENT_MARGIN / 2,
+          $sformatf("phase %0d before the rise: %0d rises, %0d over-limit strobes from %0d to %0d, rise due at %0d",
+                    phase, rises, strobes, first_strobe, last_strobe, natural_rise));
+    overcurrent_period(phase, 1'b0, 0, rises, rise_at, width, strobes, first_strobe, last_strobe);
+    check(rises == 1 && width >= natural_width - 4 && strobes == 0,
+          $sformatf("phase %0d after a held rise: %0d rises, width %0d, natural %0d", phase, rises, width,
+                    natural_width));
+    read_field(phase_reg(phase, PREG_OC_COUNT), count_after);
+    check(count_after == count_before + 1,
+          $sformatf("phase %0d: OC_COUNT %0d after a held rise, expected %0d", phase, count_after,
+                    count_before + 1));
+  end
+
+  expect_no_isolation("after the off-time overcurrent");
+endtask
+
 // Voltage and current ADC timeouts, hiccup, retry limit and latch-off
 
 // A restart shows at the ports as the enables of rail 0 rising again after at least 64 cycles
