@@ -749,10 +749,11 @@ Commit
 Shadowed fields are written to shadow copies. Writing 1 to ``CTRL.COMMIT`` requests a commit.
 For a rail that is off the shadow copies move to the active copies at the edge that completes the
 write, so ``COMMIT_PENDING`` is never seen on an off rail, and ``EN`` and ``COMMIT`` written
-together start the soft start with the new settings. For a
-rail that is on they move at the rail's next period boundary, and a commit that changes ``P``
-also waits until every phase runs the present ``P``. All fields of the rail move in the same
-cycle. ``STATUS.COMMIT_PENDING`` is high from the request to the move. A write to any shadowed
+together start the soft start with the new settings. For a rail that is on they move at the
+rail's next period boundary, and a commit that changes the value of ``P`` also waits until every
+phase of the rail that runs periods has started a period with the present ``P``. All fields of
+the rail move in the same cycle.
+``STATUS.COMMIT_PENDING`` is high from the request to the move. A write to any shadowed
 register of the rail while its commit is pending is refused. Writing ``COMMIT`` again while one
 is pending has no effect, and a pending commit is judged in the first access cycle of that write,
 so a ``COMMIT`` write that completes in the cycle the pending commit moves starts no new one.
@@ -944,9 +945,9 @@ Phase faults
 =========================  ==================================================  ===================
 Fault                      Detection                                           Response
 =========================  ==================================================  ===================
-overcurrent                raw code above ``OC_LIMIT`` while the high side is  pulse ends, or the
-                           on past ``MIN_ON`` blanking, or before the rising   rise waits, for
-                           edge of the period                                  this period; count
+overcurrent                raw code above ``OC_LIMIT`` while the high side is  pulse ends, or no
+                           on past ``MIN_ON`` blanking, or from the start of   rise, for the rest
+                           the phase's period until its rising edge            of this period; count
 stage fault                synchronized ``i_stage_fault`` high                 isolate
 dead phase                 see below                                           isolate
 current ADC timeout        no strobe for ``IADC_TIMEOUT`` cycles while the     isolate
