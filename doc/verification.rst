@@ -118,10 +118,10 @@ Running the tests
 ``dv/run_top.py <build folder> [--build small|large] [pattern ...]`` builds both testbenches at once
 with Verilator, starts the runs of a build as soon as it is built, longest first by the times the
 last call left in ``times.txt``, compares traces with the model and prints ``N passed, N failed``.
-The list of tests is the ``TESTS`` table of the runner, and ``--list`` prints it. It holds 118
-tests. The large build runs 114 of them and the small build 72, counting the five replays and the
-trace comparisons (two on the large build, one on the small), so a full run reports 186 results from
-183 simulations. A test in that table can be marked as a known issue with a one-line reason
+The list of tests is the ``TESTS`` table of the runner, and ``--list`` prints it. It holds 120
+tests. The large build runs 116 of them and the small build 74, counting the five replays and the
+trace comparisons (two on the large build, one on the small), so a full run reports 190 results from
+187 simulations. A test in that table can be marked as a known issue with a one-line reason
 (``known="..."``). It still runs, is reported as ``KNOWN-FAIL`` and does not fail the run, and when
 it passes the summary names it as a known issue that may be lifted.
 
@@ -210,6 +210,14 @@ overcurrent_cycle_by_cycle             large         An overcurrent past blankin
                                                      the off-time holds the rise for that period only. Each adds one
                                                      to ``OC_COUNT``, the next period is normal, and nothing is
                                                      isolated or logged. A long overcurrent counts once per period.
+overcurrent_after_fall                 large, small  A code one above ``OC_LIMIT`` from the first strobe more than an
+                                                     ADC interval after the fall to 16 cycles before the next period
+                                                     start, for four periods on slot 1 and on the last slot of rail
+                                                     0, counts nothing. Every rise stays at ``h - ceil(w / 2)`` and
+                                                     every width within 4 counts of an undisturbed period. The same
+                                                     code before the rise then holds that rise and counts once.
+                                                     Over-limit strobes are counted at the ports to show the code
+                                                     arrived in its window.
 vadc_timeout_hiccup                    large         A silent voltage ADC faults the rail, and ``o_irq`` rises
                                                      ``VADC_TIMEOUT + 1`` to ``VADC_TIMEOUT + 40`` cycles after the
                                                      oldest unanswered request. Restarts time out again, and with
@@ -257,6 +265,15 @@ freq_change_one_pulse_per_period       large, small  ``P`` commits 600 to 660 an
                                                      from three long periods after each commit the rising edges of
                                                      every phase are ``3P/4`` to ``5P/4`` apart. The model checks the
                                                      periods around each commit.
+commit_after_period_change             large, small  ``P`` commits 1500 to 300 and 1500 to 400 on all phases. A
+                                                     commit that changes nothing, or rewrites ``PERIOD`` with its
+                                                     value and changes ``SLEW``, moves at the next boundary of the
+                                                     new ``P``. A commit of ``P`` back to 1500 moves at the first
+                                                     boundary after the last slot starts a new-``P`` period, at
+                                                     ``B + (N - 1) * step(N)``. ``o_irq`` must rise exactly 3 cycles
+                                                     after the expected boundary ``B'``, and ``STATUS`` reads every
+                                                     3 cycles must show ``COMMIT_PENDING`` high up to ``B'`` and low
+                                                     from ``B' + 1``.
 reset_mid_hiccup_and_commit            large, small  Reset in mid-hiccup, mid-crowbar and mid-commit, each with an
                                                      access in the first cycle after. The rail never restarts by
                                                      itself, log, counters and commit are cleared, and the shadow
@@ -647,6 +664,10 @@ Known weaknesses
   model raises it in the hand-over cycle of the sample, the cycle in which the specification
   decides whether the compensator takes it.
 * ``OC_COUNT`` and ``TELEM_V`` are not predicted.
+* The model takes any code above ``OC_LIMIT`` seen while the high side is off as one before the
+  rise, and then leaves ``MIN_OFF`` and the ``DEAD`` gap unjudged at that phase's next rise. A code
+  in the off-time after the fall is therefore judged only by the checks of
+  ``overcurrent_after_fall`` itself.
 * The trace gives the model a few lines from inside the design (the trimmed sample, the slewed
   target, the commit strobe, the rail state and the driving count), where the specification
   leaves their cycle open, so the model does not check those cycles itself.
@@ -1135,8 +1156,10 @@ Job                    Property                                                 
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults, drawn by ``scripts/mutants.py`` with ``shuf`` across
-the seven units, half in control logic. Every row runs in CI, so every row must say ``ci=yes``,
+``dv/mutants.tsv`` holds 32 one-line faults. M01 to M30 were drawn by ``scripts/mutants.py`` with
+``shuf`` across the seven units, half in control logic. M31 and M32 were not drawn: they are
+faults that passed every CI test while the table held 30 rows, and they came into the table with
+the tests written to catch them. Every row runs in CI, so every row must say ``ci=yes``,
 and a run without ``--only`` fails when one does not. The script copies the tree once, finds each
 row's line by its text (nearest to the recorded number when edits have moved it), applies the
 fault and runs the named check:
@@ -1179,7 +1202,7 @@ fault and this baseline passes, and otherwise the row reports ``no-baseline``. A
 failed assertion or the cycle watchdog is a kill. A build error, a crash, a run without a result
 line, a wall-clock time-out (one hour per step) or a line that can no longer be found is no kill.
 
-A run ends with a line for its table (``dv/mutants.tsv: 30 rows run, ...``) that counts the rows
+A run ends with a line for its table (``dv/mutants.tsv: 32 rows run, ...``) that counts the rows
 killed, equivalent, waived, survived and other, and then the usual ``N passed, M failed``.
 ``other`` counts the rows that ended in ``error``, ``timeout``, ``not-proved``, ``no-baseline``,
 ``line-gone`` or ``no-test``. A survivor without a waiver, any row in ``other``, a ``ci=no`` row
@@ -1204,7 +1227,10 @@ statements now sit, and their tests changed as described here.
 M19 (clipped averages), M27 (UV sample run with ``UV_COUNT`` above 1) and M30 (protection commit
 delay) survived their first tests. M19 now runs against ``sharing_1m``, whose balance fails with
 the share integrators never updating. M27 and M30 got directed tests of their own,
-``uv_count_consecutive`` and ``window_narrow_after_commit``.
+``uv_count_consecutive`` and ``window_narrow_after_commit``. M31 (a commit of ``P`` that does not wait for
+the phases, and one that does not change ``P`` but waits) and M32 (an overcurrent code after the
+fall taken as one before the rise) are killed by ``commit_after_period_change`` and
+``overcurrent_after_fall``, written for them.
 
 Coverage
 --------

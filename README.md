@@ -103,7 +103,7 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 | `make test-header`, `test-model`, `test-units`, `test-top` | the four parts of `make test` one at a time |
 | `make coverage` | `make test` built with coverage into its own folder, then the merged figures against their targets |
 | `make formal` | every proof in `dv/formal/`, one task per job |
-| `make mutants` | all 30 mutant rows; unit rows and eqy equivalence rows on their own copies, the top-level rows from one gated mutant copy per build, selected at run time |
+| `make mutants` | all 32 mutant rows; unit rows and eqy equivalence rows on their own copies, the top-level rows from one gated mutant copy per build, selected at run time |
 | `make ci` | lint and elab, then coverage (which holds the test run) and formal side by side, then mutants |
 | `make synth` | synthesis of the large build and timing at the slow and fast corners |
 | `make area` | cells and flops per unit of the large build, from a synthesis that keeps every module |
@@ -247,6 +247,9 @@ fail `make ci`.
   driving count). The windows are listed in the verification document under Tolerances. Where it
   cannot place a phase's skipped periods it bounds the droop by a range, and a range of 16 codes
   or more is tried at its two ends only.
+- The model takes any over-limit current code seen while the high side is off as one before the
+  rise and then leaves `MIN_OFF` and the `DEAD` gap unjudged at the next rise, so a code in the
+  off-time after the fall is judged only by `overcurrent_after_fall`'s own checks.
 - No per-phase negative current limit is specified (design review S8).
 - The add and shed monitor exempts a skipped period on the lowest duty seen since the phase's
   last rise, so a pulse dropped in a period whose duty falls to 0 later is not reported. The
