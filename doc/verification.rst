@@ -1319,7 +1319,7 @@ Measured figures
 
 The per-unit figures below come from ``scripts/coverage.py`` on the coverage run of one
 ``bash .ci/run`` of this revision. That run held every test of the ``TESTS`` table in both builds
-(183 simulations, known failures included) and the three runs of the unit testbenches, 186
+(187 simulations, known failures included) and the three runs of the unit testbenches, 190
 coverage files in all, and every cover point was hit.
 
 =========  ======================  ====================

@@ -118,7 +118,7 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 ## Measured results
 
 Each figure names the make target that measured it. The test, coverage, proof and mutant figures
-come from one run of `bash .ci/run` on a clean clone of commit df1292a. The synthesis, area,
+come from one run of `bash .ci/run` on a clean clone of commit bb476ff. The synthesis, area,
 layout and gate-level figures come from the RTL, constraints and flow configuration of commit
 516ca5b, which the commits after it leave unchanged (they change documents, the reason given for
 one known failure and this README). Targets are those of the requirements, except the cell
@@ -137,11 +137,11 @@ estimates, the loop margins and the CI times, which come from the project's plan
 | Duty and duty average against the SciPy float reference, every recorded sequence, at N of 12, 4 and changing, from a zero and a preset start, in ramp downs with the preset on and off, with two altered coefficient sets and with `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N and 0.0634 x 2^-12 with N changing, 0.0015 x 2^-12 for the history, 0.312 x 2^-12 for the rescaled outputs, half an LSB of e' for the rescaled errors and 0.0396 x 2^-12 for the duty average, 735,000 checks. 465 freezes and 4,175 counted or uncounted duties fell within the tolerance of a limit, none decided the other way in fixed point | `make test` (`test-model`) |
 | Phase and gain margin of the coefficient sets, worst over every N of every set (S of 1, 2, 3, 4, 6 and 12 at 400 kHz, 1 MHz and 2 MHz) | 45 degrees, 6 dB | 49.1 degrees (S 4, 1 MHz), 6.9 dB (S 12, 400 kHz, one phase) | `make test` (`test-model`, `design_coefficients.py`) |
 | Unit testbenches | all pass | nvr_comp and nvr_dpwm, 276,683 checks passed | `make coverage` (its test run) |
-| Top-level tests, both builds | all pass | 184 passed and 2 known failures (below) | `make coverage` (its test run) |
+| Top-level tests, both builds | all pass | 188 passed and 2 known failures (below) | `make coverage` (its test run) |
 | Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.9% of lines (2664 of 2693), 97.2% of branches (699 of 719), every cover point hit | `make coverage` (`scripts/coverage.py`) |
 | Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
-| Mutants, all 30 rows | every row killed or proved equivalent, at most two waived | 26 killed, M06, M10 and M25 proved equivalent by eqy, M09 waived | `make mutants` |
-| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 40 minutes on 8 cores, the DPC's tests and all 60 mutant rows included, with nothing else running but the last minute of a gate-level simulation at its start. CPU time was not recorded and the run was not measured on 2 cores | `bash .ci/run` |
+| Mutants, all 32 rows | every row killed or proved equivalent, at most two waived | 28 killed, M06, M10 and M25 proved equivalent by eqy, M09 waived | `make mutants` |
+| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 25 minutes on 8 cores with nothing else running, the DPC's tests and all 62 mutant rows included, and 143 minutes of CPU time (user and system). The run was not measured on 2 cores | `bash .ci/run` |
 | Large build, cells and flops per unit | none set | see the table below, 187,837 cells and 17,986 flops with every module kept | `make area` |
 | Large build, flat synthesis | 600 MHz at both corners, 30,000 to 45,000 cells (estimate) | 160,975 cells; setup before placement +61.5 ps at the slow corner and +383.7 ps at the fast corner, so `make synth` ends with setup met; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
 | Small build, cells after synthesis | under 40,000 for a whole-block layout | 71,085 cells and 7,553 flops, from the cell count of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
@@ -254,8 +254,8 @@ fail `make ci`.
 - The add and shed monitor exempts a skipped period on the lowest duty seen since the phase's
   last rise, so a pulse dropped in a period whose duty falls to 0 later is not reported. The
   model does not check pulse placement either.
-- `bash .ci/run` took 40 minutes on 8 cores against the aim of 30. No run on 2 cores has been
-  measured, so it is not shown that CI fits 120 minutes there.
+- No run of `bash .ci/run` on 2 cores has been measured. Its 143 minutes of CPU time on 8 cores
+  come to at least 72 minutes on 2, so it is not shown that CI fits 120 minutes there.
 
 ## Droop-response and power-capping controller
 
@@ -314,7 +314,7 @@ Measured results of the DPC. Targets are those of the plan.
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint and elaboration, both builds | no warning, no latch but the clock gates, no loop, undriven or multiply driven net | none | `make lint`, `make elab` |
-| Top-level tests, both builds, every model-checked run against the model | all pass | 93 of 93 runs pass (49 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of df1292a) |
+| Top-level tests, both builds, every model-checked run against the model | all pass | 93 of 93 runs pass (49 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of bb476ff) |
 | Droop response | first forced-withheld edge exactly 3 cycles after the emergency code | exactly 3 cycles in every entry of every test, every domain | `make test-dpc-top` (`droop_response`, `emergency_full_ratio`, monitor) |
 | Edge spacing and floor | fewer than 1 edge of error at a constant ratio (2 more per forced skip), at most 64 cycles between enabled edges, 128 across a forced skip | worst spread 0.99998 edges, longest gaps 64 and 128 cycles | `make test-dpc-top` (`edge_spacing`, `ringing_at_floor`, monitor) |
 | Recovery | never faster than `RAMP_STEP` per `RAMP_INTERVAL` | every rise at most one step and at least one interval after the last, with settings of 0 and 1 included (for example 20 rises of at most 3,000 at least 10 cycles apart) | `make test-dpc-top` (`recovery_rate`, monitor) |
