@@ -120,8 +120,8 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 Each figure names the make target that measured it. The test, coverage, proof and mutant figures
 come from one run of `bash .ci/run` on a clean clone of commit bb476ff. The synthesis, area,
 layout and gate-level figures come from the RTL, constraints and flow configuration of commit
-516ca5b, which the commits after it leave unchanged (they change documents, the reason given for
-one known failure and this README). Targets are those of the requirements, except the cell
+516ca5b, which the commits after it leave unchanged (they change documents, tests, the mutant
+table, the reason given for one known failure and this README). Targets are those of the requirements, except the cell
 estimates, the loop margins and the CI times, which come from the project's plan.
 
 | Quantity | Target | Measured | Target that measured it |
