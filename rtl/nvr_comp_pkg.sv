@@ -77,7 +77,6 @@ package nvr_comp_pkg;
     logic [VIN_GAIN_W-1:0]    vin_gain;
     logic                     valley;
     logic                     soft_start;
-    logic                     clamp;
     logic [DUTY_W-1:0]        duty_min;
     logic [DUTY_W-1:0]        duty_max;
     logic                     boost_enable;

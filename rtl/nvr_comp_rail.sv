@@ -4,7 +4,8 @@
 // one-deep hold. The update scales its error at the gain of the output before for b0 and at its
 // own gain for the history, then issues b0 f[n] and the six terms of the next partial sum, one per
 // own MAC slot. The duty comes from the clamped output, while the history takes the output
-// unclamped, or the partial sum when the output lies beyond a limit in the direction of its error.
+// unclamped, the partial sum when the output lies beyond a limit in the direction of its error, or
+// DMAX while a limit that began in soft start holds the output back.
 // At a change of gain a small pipeline of the rail's own rescales the history about a level R
 // before each value is read again.
 module nvr_comp_rail
@@ -84,9 +85,6 @@ module nvr_comp_rail
   logic         [    GAIN_W-1:0] gain;
   logic         [   COUNT_W-1:0] count;
   logic                          soft_start;
-  logic                          clamp;
-  logic                          clamp_chosen_r;
-  logic                          clamp_kept_r;
   comp_sample_t                  sample;
 
   assign error_calc = ERR_CALC_W'(i_target) - ERR_CALC_W'(droop) - ERR_CALC_W'(i_vsample);
@@ -103,22 +101,7 @@ module nvr_comp_rail
     end
   end
 
-  // A soft start ramping down from above VTARGET with the preset off keeps the clamp. The first
-  // sample decides, and its choice holds to the end of the soft start.
   assign soft_start = i_rail_state == RAIL_SOFT_START;
-  assign clamp = clamp_chosen_r ? clamp_kept_r : (preset_gain(
-      i_rail_cfg.vin_gain
-  ) == '0) && (i_vsample > i_rail_cfg.vtarget);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !accept) begin
-      clamp_chosen_r <= 1'b0;
-      clamp_kept_r   <= 1'b0;
-    end else if (i_vsample_valid && !clamp_chosen_r) begin
-      clamp_chosen_r <= 1'b1;
-      clamp_kept_r   <= clamp;
-    end
-  end
 
   always_comb begin
     sample.gain            = gain;
@@ -127,7 +110,6 @@ module nvr_comp_rail
     sample.vin_gain        = preset_gain(i_rail_cfg.vin_gain);
     sample.valley          = valley;
     sample.soft_start      = soft_start;
-    sample.clamp           = soft_start && clamp;
     sample.duty_min        = i_rail_cfg.duty_min;
     sample.duty_max        = i_rail_cfg.duty_max;
     sample.boost_enable    = i_rail_cfg.boost_enable;
@@ -643,8 +625,9 @@ module nvr_comp_rail
   //
   // The duty always takes the clamped output. The history takes the output as it is, unless it
   // lies beyond a limit in the direction of f, and then the partial, which still holds p[n] in this
-  // cycle. Crossed limits and a clamped soft start keep the clamped output in the history. The
-  // same compares mark an output within the limits for the duty average.
+  // cycle. Above DMAX a soft start pins the history at DMAX with its error instead, and so does
+  // every later output above DMAX until the error stops being positive. Crossed limits keep DMAX too. The same compares
+  // mark an output within the limits for the duty average.
   logic signed [     ACC_W-1:0] y_min;
   logic signed [     ACC_W-1:0] y_max;
   logic                         limits_crossed;
@@ -652,6 +635,9 @@ module nvr_comp_rail
   logic                         above_max;
   logic                         error_negative;
   logic                         error_positive;
+  logic                         pinned;
+  logic                         pinning_nxt;
+  logic                         pinning_r;
   logic                         freeze;
   logic                         within_limits_r;
   logic signed [     ACC_W-1:0] y_nxt;
@@ -681,11 +667,18 @@ module nvr_comp_rail
     end
   end
 
-  assign freeze = !limits_crossed && !cur_r.clamp
+  assign pinned = !limits_crossed && above_max && error_positive && (cur_r.soft_start || pinning_r);
+  assign freeze = !limits_crossed && !pinned
                && ((below_min && error_negative) || (above_max && error_positive));
 
+  // Crossed limits enter DMAX with the error as a pin does, so they pin too. Only an output whose
+  // error has turned and that lies within DMAX ends it, because one sample read at the target in
+  // the middle of an excursion must not leave the next one to freeze.
+  assign pinning_nxt = (pinning_r || pinned || (limits_crossed && error_positive))
+                    && (error_positive || above_max);
+
   always_comb begin
-    if (limits_crossed || cur_r.clamp) begin
+    if (limits_crossed || pinned) begin
       history_nxt = y_nxt;
     end else if (freeze) begin
       history_nxt = partial_r;
@@ -710,6 +703,7 @@ module nvr_comp_rail
     if (!i_rst_n || !accept) begin
       y_r             <= '0;
       history_r       <= '0;
+      pinning_r       <= 1'b0;
       frozen_r        <= 1'b0;
       within_limits_r <= 1'b0;
       y_valid_r       <= 1'b0;
@@ -721,6 +715,7 @@ module nvr_comp_rail
       if (output_valid_r) begin
         y_r             <= y_nxt;
         history_r       <= history_nxt;
+        pinning_r       <= pinning_nxt;
         frozen_r        <= freeze;
         within_limits_r <= !limits_crossed && !below_min && !above_max;
       end else if (rescale_write && (rescale_write_dest == RESCALE_HISTORY)) begin
@@ -1443,71 +1438,45 @@ module nvr_comp_rail
   assert property (p_history_error_value);
 
   // Facts of each hand-over, carried through the hold to the start of its update
-  logic   check_first_r;
-  logic   check_choice_r;
-  logic   check_preset_off;
   logic   check_hand_soft;
-  logic   check_hand_clamp;
   longint check_hand_level;
   logic   check_hold_soft_r;
-  logic   check_hold_clamp_r;
   logic   check_hold_valley_r;
   longint check_hold_level_r;
   logic   check_start_soft_r;
-  logic   check_start_clamp_r;
   logic   check_start_valley_r;
   longint check_start_level_r;
 
-  assign check_hand_soft = i_rail_state == RAIL_SOFT_START;
-  assign check_preset_off = (i_rail_cfg.vin_gain < VIN_GAIN_W'(VIN_GAIN_MIN))
-      || (i_rail_cfg.vin_gain > VIN_GAIN_W'(VIN_GAIN_MAX));
-  assign check_hand_clamp = check_hand_soft
-      && (check_first_r ? check_preset_off && (i_vsample > i_rail_cfg.vtarget) : check_choice_r);
+  assign check_hand_soft  = i_rail_state == RAIL_SOFT_START;
   assign check_hand_level = longint'(i_target) - longint'(droop);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !accept) begin
-      check_first_r  <= 1'b1;
-      check_choice_r <= 1'b0;
-    end else if (sample_in && check_first_r) begin
-      check_first_r  <= 1'b0;
-      check_choice_r <= check_hand_clamp;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (sample_in && (hold_valid_r || active_r)) begin
       check_hold_soft_r   <= check_hand_soft;
-      check_hold_clamp_r  <= check_hand_clamp;
       check_hold_valley_r <= valley;
       check_hold_level_r  <= check_hand_level;
     end
     if (start) begin
       check_start_soft_r   <= hold_valid_r ? check_hold_soft_r : check_hand_soft;
-      check_start_clamp_r  <= hold_valid_r ? check_hold_clamp_r : check_hand_clamp;
       check_start_valley_r <= hold_valid_r ? check_hold_valley_r : valley;
       check_start_level_r  <= hold_valid_r ? check_hold_level_r : check_hand_level;
     end
   end
 
-  // Only a soft start clamps, and the choice of its first sample holds for all of them
-  property p_clamp_soft_start;
-    @(posedge i_clk) disable iff (!i_rst_n) start |=> !cur_r.clamp || cur_r.soft_start;
+  property p_soft_start_latched;
+    @(posedge i_clk) disable iff (!i_rst_n) start |=> cur_r.soft_start == check_start_soft_r;
   endproperty
-  a_clamp_soft_start :
-  assert property (p_clamp_soft_start);
-
-  property p_clamp_choice;
-    @(posedge i_clk) disable iff (!i_rst_n) start |=> cur_r.clamp == check_start_clamp_r;
-  endproperty
-  a_clamp_choice :
-  assert property (p_clamp_choice);
+  a_soft_start_latched :
+  assert property (p_soft_start_latched);
 
   // History of every output against the rule
   longint                  check_u;
   longint                  check_lo;
   longint                  check_hi;
   longint                  check_f;
+  logic                    check_pinned;
+  logic                    check_pinning;
+  logic                    check_pinning_r;
   logic                    check_frozen;
   logic                    check_inside;
   longint                  check_history;
@@ -1522,13 +1491,16 @@ module nvr_comp_rail
     check_lo = longint'(cur_r.duty_min) * (longint'(1) << DUTY_SHIFT);
     check_hi = longint'(cur_r.duty_max) * (longint'(1) << DUTY_SHIFT);
     check_f = longint'(output_error);
-    check_frozen = (cur_r.duty_min <= cur_r.duty_max) && !check_start_clamp_r
+    check_pinned = (cur_r.duty_min <= cur_r.duty_max) && (check_u > check_hi) && (check_f > 0)
+        && (check_start_soft_r || check_pinning_r);
+    check_pinning = (check_pinning_r || check_pinned
+        || ((cur_r.duty_min > cur_r.duty_max) && (check_f > 0)))
+        && ((check_f > 0) || (check_u > check_hi));
+    check_frozen = (cur_r.duty_min <= cur_r.duty_max) && !check_pinned
         && (((check_u < check_lo) && (check_f < 0)) || ((check_u > check_hi) && (check_f > 0)));
     check_inside = (check_lo <= check_u) && (check_u <= check_hi);
-    if (cur_r.duty_min > cur_r.duty_max) begin
+    if ((cur_r.duty_min > cur_r.duty_max) || check_pinned) begin
       check_history = check_hi;
-    end else if (check_start_clamp_r) begin
-      check_history = (check_u < check_lo) ? check_lo : ((check_u > check_hi) ? check_hi : check_u);
     end else if (check_frozen) begin
       check_history = longint'(check_partial_r);
     end else begin
@@ -1539,6 +1511,7 @@ module nvr_comp_rail
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
       check_partial_r       <= '0;
+      check_pinning_r       <= 1'b0;
       check_frozen_r        <= 1'b0;
       check_inside_r        <= 1'b0;
       check_history_valid_r <= 1'b0;
@@ -1549,6 +1522,7 @@ module nvr_comp_rail
       end
       check_history_valid_r <= output_valid_r;
       if (output_valid_r) begin
+        check_pinning_r <= check_pinning;
         check_frozen_r  <= check_frozen;
         check_inside_r  <= check_inside;
         check_history_r <= check_history;
@@ -1559,7 +1533,8 @@ module nvr_comp_rail
   property p_history_rule;
     @(posedge i_clk) disable iff (!i_rst_n)
     check_history_valid_r
-    |-> (frozen_r == check_frozen_r) && (longint'(history_r) == check_history_r);
+    |-> (frozen_r == check_frozen_r) && (pinning_r == check_pinning_r)
+        && (longint'(history_r) == check_history_r);
   endproperty
   a_history_rule :
   assert property (p_history_rule);

@@ -13,7 +13,7 @@ sys.dont_write_bytecode = True
 
 from case_file import read_case
 from nvr_model import (AVERAGE_FRAC, AVERAGE_SHIFT, GAIN_ONE, MAX_PHASES, RECORD_ERROR, VIN_GAIN_FRAC, CompConfig,
-                       CompensatorRail, clamps_soft_start, gain_of, legal_gain, preset_duty, ratio_of, sat)
+                       CompensatorRail, gain_of, legal_gain, preset_duty, ratio_of, sat)
 
 TOLERANCE = 2.0**-12
 ERROR_TOLERANCE = 0.5
@@ -31,10 +31,11 @@ DUTY_SCALE = 2.0**-16
 Y_MIN = -2.0
 Y_MAX = 2.0 - Y_SCALE
 
-# Outputs of a preset start handed over in soft start, and how far below the recorded target a
-# ramp-down run commits its target, so that its first sample lies above it
+# Outputs of a preset start handed over in soft start. A ceiling run keeps DMAX at 15/16 of the
+# first sample's duty at 12 V for its first 80 outputs, so soft-start outputs are pinned above it
+# and the rail goes on pinning into run until the error turns with the output at or below DMAX.
 SOFT_OUTPUTS = 50
-RAMP_DOWN = 100
+CEILING_OUTPUTS = 80
 
 # The rail's valley flag V and how many samples each value lasts
 VALLEY = ((0, 60), (1, 140), (0, 200), (1, 50), (0, 90))
@@ -44,17 +45,18 @@ CHANGING = ((1, 40), (4, 10), (12, 35), (2, 5), (2, 20), (6, 50), (0, 20), (1, 3
 FLOOR = 0x0800
 
 
-def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, before=None, clamp=False):
+def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None, before=None, soft_start=False,
+               pinning=False):
     """One sample of lfilter from the fixed-point state, with the same nonlinearities in floating point.
 
     The new error is scaled by G(N) / 4096 without rounding, the history holds the fixed-point
     normalized errors, and boost works on the raw error as in the design. At a change from the
     count before, the output takes the error at the old gain. The first output of a preset start
-    begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead, and clamp is set for the soft-start
-    samples of a ramp down with the preset off. Returns y[n] as it enters the history, before
-    any rescale (1.0 is full duty), the other history where a freeze is decided within the
-    tolerance of a limit (else None), the duty, whether it counts for the duty average and
-    whether u lies within the tolerance of a limit, where rounding may decide that either way.
+    begins from zi = [Y0, (a2 + a3) Y0, a3 Y0] instead. pinning is the fixed-point rail's pinning
+    state before the output. Returns y[n] as it enters the history, before any rescale (1.0 is full
+    duty), the other history where a freeze or a pin is decided within the tolerance of a limit
+    (else None), the duty, whether it counts for the duty average and whether u lies within the
+    tolerance of a limit, where rounding may decide that either way.
     """
     b = np.array(coefs[:4], dtype=float) * COEF_SCALE * ERROR_SCALE
     a = np.concatenate(([1.0], -np.array(coefs[4:], dtype=float) * COEF_SCALE))
@@ -89,26 +91,26 @@ def float_step(coefs, errors, outputs, error, cfg, count=MAX_PHASES, preset=None
         output_error = float(np.clip(error * gain_of(before) * ERROR_LSB / GAIN_ONE, ERROR_MIN, ERROR_MAX))
     u = min(max(partial + b[0] * output_error, Y_MIN), Y_MAX)
 
-    # History: crossed limits, the clamp of a ramp down with the preset off, a freeze beyond a
-    # limit, or u as it is
+    # History: crossed limits, pinned above DMAX, frozen beyond a limit, or u as it is
     dmin = cfg.dmin * DUTY_SCALE
     dmax = cfg.dmax * DUTY_SCALE
+    pins = output_error > 0 and (soft_start or pinning)
     frozen = (u < dmin and output_error < 0) or (u > dmax and output_error > 0)
     if dmin > dmax:
         history = dmax
-    elif clamp:
-        history = min(max(u, dmin), dmax)
+    elif frozen and pins:
+        history = dmax
     elif frozen:
         history = partial
     else:
         history = u
 
-    # Rounding may decide a freeze either way within the tolerance of the limit in the direction
-    # of the error, so there the other history is a reference too
+    # Rounding may decide a freeze or a pin either way within the tolerance of the limit in the
+    # direction of the error, so there the other history is a reference too
     other = None
     near = (output_error < 0 and abs(u - dmin) <= TOLERANCE) or (output_error > 0 and abs(u - dmax) <= TOLERANCE)
-    if near and dmin <= dmax and not clamp:
-        other = u if frozen else partial
+    if near and dmin <= dmax:
+        other = u if frozen else (dmax if pins else partial)
 
     boost = 0.0
     if cfg.boost_enable and abs(error) > cfg.boost_threshold:
@@ -165,14 +167,16 @@ def variant(values, kind):
 def replay(case, count=MAX_PHASES, gain=None, kind=""):
     """Bit-exact duties, histories and duty averages and the float reference over one recorded
     sequence, optionally from a soft-start preset (gain 0 for the preset off), on a changed
-    coefficient set, with DMIN raised or as a ramp down. The float reference keeps its own duty
+    coefficient set, with DMIN raised or under a ceiling. The float reference keeps its own duty
     average, which learns as the rule says from its own duties."""
     coef_sets = {bank: variant(values, kind) for bank, values in case.coefs.items()}
     regs = dict(case.regs)
     if kind == "floor":
         regs["DUTY_LIMIT"] = (regs["DUTY_LIMIT"] & ~0xFFFF) | FLOOR
-    if kind == "ramp down":
-        regs["VTARGET"] -= RAMP_DOWN
+    limit = regs["DUTY_LIMIT"]
+    if kind == "ceiling":
+        ceiling = ((case.raw[0] * PRESET_GAIN) >> VIN_GAIN_FRAC) * 15 // 16
+        regs["DUTY_LIMIT"] = (ceiling << 16) | (limit & 0xFFFF)
     pending = {}
     actions = {}
     for sample, text in case.actions:
@@ -183,11 +187,11 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
     valleys = schedule(VALLEY, len(case.raw))
     average = 0.0
     learned = False
-    clamp = False
     fixed = []
     reference = []
     frozen = 0
-    clamped = 0
+    pinned = 0
+    pinned_in_run = 0
     near = 0
     either = 0
     edges = 0
@@ -201,6 +205,8 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
             else:
                 regs.update(pending)
                 pending = {}
+        if kind == "ceiling" and number == CEILING_OUTPUTS:
+            regs["DUTY_LIMIT"] = limit
         cfg = CompConfig.from_regs(regs)
         error = sat(target - raw, 16)
         coefs = coef_sets[bank]
@@ -208,15 +214,15 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
 
         start = None
         if gain is not None and number == 0:
-            clamp = clamps_soft_start(raw, gain, cfg)
             d0 = preset_duty(raw, gain, cfg)
-            comp.preset(d0, clamp)
+            comp.preset(d0)
             start = comp.preset_sum
             average = d0 * DUTY_SCALE
         soft_start = gain is not None and number < SOFT_OUTPUTS
         before = (list(comp.errors), list(comp.outputs), comp.last_count)
         history, other, duty, counts_here, edge = float_step(coefs, comp.errors, comp.outputs, error, cfg,
-                                                             counts[number], start, before[2], soft_start and clamp)
+                                                             counts[number], start, before[2], soft_start,
+                                                             comp.pinning)
         result = comp.step(error, coefs, cfg, counts[number], soft_start, target, vin_gain, valleys[number])
         outputs, errors = float_rescale(before[0], before[1], result.history, before[2], counts[number], target,
                                         vin_gain, average)
@@ -236,7 +242,8 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
         edges += edge
         turned_total += turned
         frozen += result.frozen
-        clamped += soft_start and clamp and not cfg.dmin << 14 <= result.output <= cfg.dmax << 14
+        pinned += result.pinned
+        pinned_in_run += result.pinned and not soft_start
         if other is not None:
             near += 1
             if abs(other - result.history * Y_SCALE) < abs(history - result.history * Y_SCALE):
@@ -245,7 +252,7 @@ def replay(case, count=MAX_PHASES, gain=None, kind=""):
         fixed.append((result.duty * DUTY_SCALE, result.history * Y_SCALE, np.array(result.next_outputs) * Y_SCALE,
                        np.array(result.next_errors[1:], dtype=float), comp.average * 2.0**-AVERAGE_FRAC * DUTY_SCALE))
         reference.append((duty, history, outputs, errors, average))
-    return fixed, reference, frozen, clamped, near, either, edges, turned_total
+    return fixed, reference, frozen, pinned, pinned_in_run, near, either, edges, turned_total
 
 
 def deviations(fixed, reference):
@@ -270,13 +277,14 @@ def main():
         print("no recorded sequences found")
         failed = 1
     # Every sequence also runs from a preset at 12 V, on its own set, a leaky one, one with a3 = 0,
-    # with DMIN raised and as a ramp down, and as a ramp down with the preset off. Duties,
+    # with DMIN raised and under a ceiling, and under a ceiling with the preset off. Duties,
     # histories and duty averages are all held to the bound.
     starts = [(None, ""), (PRESET_GAIN, ""), (PRESET_GAIN, "leaky"), (PRESET_GAIN, "no a3"), (PRESET_GAIN, "floor"),
-              (PRESET_GAIN, "ramp down"), (0, "ramp down")]
+              (PRESET_GAIN, "ceiling"), (0, "ceiling")]
     below_total = 0
     frozen_total = 0
-    clamped_total = 0
+    pinned_total = 0
+    pinned_in_run_total = 0
     near_total = 0
     either_total = 0
     edge_total = 0
@@ -287,7 +295,8 @@ def main():
         for gain, kind in starts:
             label = {None: "", 0: ", preset off"}.get(gain, ", preset") + (f", {kind}" if kind else "")
             for count in counts:
-                fixed, reference, frozen, clamped, near, either, edges, turned = replay(case, count, gain, kind)
+                fixed, reference, frozen, pinned, pinned_in_run, near, either, edges, turned = replay(case, count,
+                                                                                                     gain, kind)
                 if not fixed:
                     failed += 1
                     continue
@@ -300,13 +309,14 @@ def main():
                 below = sum(1 for row in fixed if row[1] < dmin)
                 below_total += below
                 frozen_total += frozen
-                clamped_total += clamped
+                pinned_total += pinned
+                pinned_in_run_total += pinned_in_run
                 near_total += near
                 either_total += either
                 edge_total += edges
                 turned_sum += turned
                 print(f"{case.name} N={count}{label}: {len(fixed)} outputs, first {fixed[0][0] / DUTY_SCALE:.0f}, "
-                      f"{below} below DMIN, {frozen} frozen, {clamped} clamped in soft start, {near} decided at a "
+                      f"{below} below DMIN, {frozen} frozen, {pinned} pinned, {near} decided at a "
                       f"limit ({either} the other way), "
                       f"largest deviation {deviation[:, 0].max() * 4096:.4f} x 2^-12 (duty, sample {worst[0]}), "
                       f"{deviation[:, 1].max() * 4096:.4f} x 2^-12 (history, sample {worst[1]}), "
@@ -314,8 +324,9 @@ def main():
                       f"{deviation[:, 3].max():.4f} LSB of e' (rescaled errors, sample {worst[3]}) and "
                       f"{deviation[:, 4].max() * 4096:.4f} x 2^-12 (duty average, sample {worst[4]}), "
                       f"{int(bad.sum())} outside")
-    print(f"{below_total} histories below DMIN, {frozen_total} frozen outputs, {clamped_total} soft-start outputs "
-          f"clamped, {near_total} freezes decided within the tolerance of a limit, {either_total} of them the other "
+    print(f"{below_total} histories below DMIN, {frozen_total} frozen outputs, {pinned_total} pinned outputs "
+          f"({pinned_in_run_total} of them in run), "
+          f"{near_total} freezes or pins decided within the tolerance of a limit, {either_total} of them the other "
           f"way in fixed point, {edge_total} duties counted or not within the tolerance of a limit, "
           f"{turned_sum} of them the other way")
     print(f"{passed} passed, {failed} failed")

@@ -65,8 +65,28 @@ AVERAGE_LATEST = 21
 TELEM_EARLIEST = 3
 TELEM_LATEST = 8
 
-# A phase with no rise for this many periods may have had a skipped period
+# A phase whose periods the model cannot place may have had a skipped period once it has not risen
+# for this many periods
 SKIP_GAP = 1.3
+
+# Period placement. The model takes a period's length 16 cycles after its start, once every update
+# whose offsets may act at that start has been seen. An update that the model places in cycle t
+# moves the offsets seen at a period start somewhere from t - 2 to t + 14, because the model knows
+# the update cycle only that closely and the offsets follow the phase states 5 cycles late.
+LENGTH_DELAY = 16
+OFFSET_EARLY = 2
+OFFSET_LATE = 14
+
+# A duty traced from 8 cycles before a period start to 2 after it may or may not give that period
+# its width, because the specification does not give the delay from the duty to the modulators
+ONTIME_EARLY = 8
+ONTIME_LATE = 2
+
+# The end of a wake, around the enable rise plus WAKE * 16 cycles
+WAKE_EARLY = 3
+WAKE_LATE = 2
+
+BITREV4 = tuple(int(f"{k:04b}"[::-1], 2) for k in range(16))
 
 # Filter states kept when several fit the traced duties
 COMP_STATES_MAX = 64
@@ -241,12 +261,6 @@ def preset_duty(value, field, cfg):
     return min(max((value * legal_gain(field)) >> VIN_GAIN_FRAC, cfg.dmin), cfg.dmax)
 
 
-def clamps_soft_start(value, field, cfg):
-    """A soft start with the preset off whose first sample lies above the committed target clamps
-    its history instead of freezing it, for every sample of that soft start."""
-    return not legal_gain(field) and value > cfg.vtarget
-
-
 def rescale_level(setpoint, field, average):
     """R = ((max(T - D, 0) * VIN_GAIN) >> 12) << 14, or A << 4 while VIN_GAIN is not legal."""
     if legal_gain(field):
@@ -260,6 +274,35 @@ def counts_for_average(output, boost, cfg):
     return cfg.dmin <= cfg.dmax and low <= output <= high and boost == 0
 
 
+def light_load_step(counts, ontimes, skip, min_on, pulsed=None):
+    """The (k, a) pairs after one period from those before it, for every on-time the period may
+    have taken and with its pulse as seen (None when the trace cannot tell). Sharing is off, so
+    the width comes from the on-time and the dither alone. Only a width in the light-load band is
+    held to the pulse, and a width outside it leaves the count as it was. Also returns whether any
+    width was in the band."""
+    after = set()
+    judged = False
+    for k, count in counts:
+        for ontime in ontimes:
+            x = min(max(ontime, 0), 0x7FFF)
+            width = (x >> 4) + (BITREV4[k] < (x & 15))
+            count_after = count
+            if width and skip <= width < min_on:
+                judged = True
+                total = count + width
+                pulse = total >= min_on
+                if pulsed is not None and pulse != pulsed:
+                    continue
+                count_after = min(total - min_on, min_on - 1) if pulse else total
+            after.add(((k + 1) & 15, count_after))
+    return after, judged
+
+
+def every_count(min_on):
+    """Every (k, a) pair, for a phase whose earlier periods the model did not follow."""
+    return {(k, count) for k in range(16) for count in range(max(min_on, 1))}
+
+
 def strobe_mask(strb):
     mask = 0
     for byte in range(4):
@@ -270,7 +313,7 @@ def strobe_mask(strb):
 
 @dataclass
 class CompConfig:
-    """Settings of one rail that the compensator reads, the committed target among them."""
+    """Settings of one rail that the compensator reads."""
 
     dmin: int = 0
     dmax: int = 0xE000
@@ -278,7 +321,6 @@ class CompConfig:
     boost_threshold: int = 0
     boost_shift: int = 0
     period: int = 600
-    vtarget: int = 0
 
     @classmethod
     def from_regs(cls, regs):
@@ -291,7 +333,6 @@ class CompConfig:
             boost_threshold=boost & 0xFFF,
             boost_shift=(boost >> 16) & 0xF,
             period=regs["PERIOD"],
-            vtarget=regs.get("VTARGET", 0) & 0xFFF,
         )
 
 
@@ -311,6 +352,8 @@ class CompResult:
     ontime: int
     changed: bool = False
     frozen: bool = False
+    pinned: bool = False
+    pinning: bool = False
     ratio: int = GAIN_ONE
     level: int = 0
     next_errors: tuple = ()
@@ -331,7 +374,7 @@ class CompensatorRail:
         self.last_count = None
         self.average = 0
         self.learned = False
-        self.clamp = False
+        self.pinning = False
 
     def copy(self):
         other = CompensatorRail()
@@ -341,25 +384,24 @@ class CompensatorRail:
         other.last_count = self.last_count
         other.average = self.average
         other.learned = self.learned
-        other.clamp = self.clamp
+        other.pinning = self.pinning
         return other
 
     def key(self):
         """Everything that decides later outputs, for telling candidate states apart."""
         return (tuple(self.errors), tuple(self.outputs), self.preset_sum, self.last_count, self.average,
-                self.learned, self.clamp)
+                self.learned, self.pinning)
 
-    def preset(self, duty, clamp=False):
+    def preset(self, duty):
         """Soft-start preset: the next output's partial sum is Y0 itself, every y of the history
-        is Y0 with the errors at 0, and the duty average starts at d0. clamp is the history rule
-        of this soft start's samples, chosen from its first sample (clamps_soft_start)."""
+        is Y0 with the errors at 0, and the duty average starts at d0."""
         start = duty << DUTY_SHIFT
         self.errors = [0, 0, 0]
         self.outputs = [start, start, start]
         self.preset_sum = start
         self.average = duty << AVERAGE_FRAC
         self.learned = False
-        self.clamp = clamp
+        self.pinning = False
 
     def partial(self, coefs):
         b0, b1, b2, b3, a1, a2, a3 = coefs
@@ -400,10 +442,13 @@ class CompensatorRail:
         floor = cfg.dmin << DUTY_SHIFT
         ceiling = cfg.dmax << DUTY_SHIFT
         frozen = False
-        if cfg.dmin > cfg.dmax:
+        pinned = False
+        crossed = cfg.dmin > cfg.dmax
+        if crossed:
             history = ceiling
-        elif soft_start and self.clamp:
-            history = min(max(output, floor), ceiling)
+        elif output > ceiling and output_error > 0 and (soft_start or self.pinning):
+            pinned = True
+            history = ceiling
         elif (output < floor and output_error < 0) or (output > ceiling and output_error > 0):
             frozen = True
             history = partial
@@ -437,9 +482,15 @@ class CompensatorRail:
         if counts and valley and not soft_start and abs(error) <= RECORD_ERROR:
             self.learned = True
         self.last_count = count
+
+        # Crossed limits enter hi with the error as a pin does, so they start pinning too. Only an
+        # output with f <= 0 and u <= hi ends it, so a sample read at the target in the middle of
+        # an excursion does not leave the next output to freeze.
+        starts = pinned or (crossed and output_error > 0)
+        self.pinning = (self.pinning or starts) and (output_error > 0 or output > ceiling)
         return CompResult(error, scaled, output_error, partial, output, history, boost, duty,
-                          ontime_of(duty, cfg.period), changed, frozen, ratio, level, tuple(self.errors),
-                          tuple(self.outputs), learning)
+                          ontime_of(duty, cfg.period), changed, frozen, pinned, self.pinning, ratio, level,
+                          tuple(self.errors), tuple(self.outputs), learning)
 
 
 def slew_step(target, committed, rate, steps=1):
@@ -528,31 +579,67 @@ class Timeline:
 
 
 class Members(dict):
-    """Phase states of one rail, with the cycle each phase last changed state."""
+    """Phase states of one rail, with the cycle each phase last changed state and the history of
+    the slotted (waking and active) phases."""
 
     def __init__(self, clock):
         super().__init__()
         self.clock = clock
         self.changed = {}
+        self.layouts = [(-NEVER, ())]
 
     def __setitem__(self, phase, state):
         if self.get(phase) != state:
             self.changed[phase] = self.clock()
         super().__setitem__(phase, state)
+        self.record()
 
     def __delitem__(self, phase):
         self.changed[phase] = self.clock()
         super().__delitem__(phase)
+        self.record()
 
     def pop(self, phase, *default):
         if phase in self:
             self.changed[phase] = self.clock()
-        return super().pop(phase, *default)
+        value = super().pop(phase, *default)
+        self.record()
+        return value
 
     def clear(self):
         for phase in self:
             self.changed[phase] = self.clock()
         super().clear()
+        self.record()
+
+    def record(self):
+        """Changes in one cycle count as one, the last of them."""
+        slotted = tuple(sorted(p for p, state in self.items() if state in ("waking", "active")))
+        now = self.clock()
+        if slotted == self.layouts[-1][1]:
+            return
+        if self.layouts[-1][0] == now and len(self.layouts) > 1:
+            self.layouts.pop()
+            if slotted == self.layouts[-1][1]:
+                return
+        self.layouts.append((now, slotted))
+        del self.layouts[:-16]
+
+
+class PeriodClock:
+    """The periods of one running phase, placed by the Interleaving rule from its first period or
+    from a pulse centred in its slot, and the (k, a) pairs of dither index and light-load count
+    that every decision so far allows (None while unknown)."""
+
+    def __init__(self, rail, since, start=None, length=None, counts=None):
+        self.rail = rail
+        self.since = since
+        self.start = start
+        self.length = length
+        self.pulsed = False
+        self.rise = None
+        self.ends = []
+        self.counts = counts
 
 
 class PhaseTrack:
@@ -583,6 +670,7 @@ class PhaseTrack:
         self.oc_hold = None
         self.cause = 0
         self.isolated_at = None
+        self.clock = None
 
     def latest(self, cycle):
         """Latest sample strobed up to and including a cycle."""
@@ -1354,6 +1442,8 @@ class TraceModel:
         period = rail.active["PERIOD"]
         if period != old_period and rail.next_boundary is not None and rail.last_boundary is not None:
             rail.period_change = (rail.last_boundary, old_period)
+            for phase in self.rail_phases(index):
+                self.drop_clock(phase)
             if cycle == rail.last_boundary + 1:
                 rail.next_boundary = rail.last_boundary + period
                 self.later(rail.next_boundary, self.boundary, index)
@@ -1616,8 +1706,7 @@ class TraceModel:
                 error = sat(sample.target - droop - sample.value, 16)
                 trial = comp.copy()
                 if sample.first:
-                    trial.preset(preset_duty(sample.value, sample.vin_gain, sample.config),
-                                 clamps_soft_start(sample.value, sample.vin_gain, sample.config))
+                    trial.preset(preset_duty(sample.value, sample.vin_gain, sample.config))
                 result = trial.step(error, rail.coef[bank], sample.config, count, sample.soft_start,
                                     sample.target - droop, sample.vin_gain, valley)
                 candidates.append((result, trial))
@@ -1721,54 +1810,258 @@ class TraceModel:
         self.check.ok(seen == expected, f"Q @{begin} rail {index}: requests at {seen[:12]} in the period "
                       f"from {begin} to {cycle}, expected {expected}")
 
-    def skip_starts(self, phase, cycle, period):
-        """Period starts of an aligned phase from its last pulse on, or None when the model cannot
-        place them (membership or P changed too recently, or the pulse is off its slot)."""
-        track = self.phases[phase]
-        index = self.phase_rail(phase)
-        if index >= self.num_rails or track.rise is None or track.fall is None or track.fall <= track.rise:
-            return None
+    # Period placement
+
+    def slot_offset(self, index, phase, start):
+        """The phase's slot offset seen at a period start, or None when it has no slot then or an
+        update that the model places near the start leaves the offset open."""
         rail = self.rails[index]
-        counted = rail.counted()
-        if rail.last_boundary is None or rail.members.get(phase) != "active" or \
-                rail.state not in (RAIL_SOFT_START, RAIL_RUN):
-            return None
+        period = rail.active["PERIOD"]
 
-        # Phases are aligned again at most two periods of up to 5P/4 after N or P changes. The
-        # lowest counted phase keeps slot 0 and offset 0 whatever N is, so it ignores changes of
-        # higher phases.
-        settle = 3 * (period + (period >> 2))
-        lowest = counted and counted[0] == phase
-        changes = [when for other, when in rail.members.changed.items() if not (lowest and other > phase)]
-        if rail.period_change is not None:
-            changes.append(rail.period_change[0] + settle)
-        if any(change > track.rise - settle for change in changes):
-            return None
+        def offset(slotted):
+            if phase not in slotted:
+                return None
+            return slotted.index(phase) * ((period * (65536 // len(slotted))) >> 16)
 
-        # Slot offset, and the rise checked against a centred pulse of the traced width
-        step = (period * (65536 // len(counted))) >> 16
-        offset = rail.last_boundary + counted.index(phase) * step
-        start = track.rise - (track.rise - offset) % period
-        width = track.fall - track.rise
-        if track.rise - start != (period >> 1) - (width + 1) // 2:
-            return None
-        return range(start + period, cycle + 1, period)
+        settled = ()
+        candidates = set()
+        for time, slotted in rail.members.layouts:
+            if time + OFFSET_LATE < start:
+                settled = slotted
+            elif time - OFFSET_EARLY <= start:
+                candidates.add(offset(slotted))
+        candidates.add(offset(settled))
 
-    def skipped_averages(self, phase, cycle, period, since):
+        # A layout without the phase is its own add or its shed, and a shed phase starts no period
+        if len(candidates) > 1:
+            candidates.discard(None)
+        return candidates.pop() if len(candidates) == 1 else None
+
+    def period_settled(self, rail, cycle):
+        """No change of P in the three longest periods before a cycle, so the master counter and
+        every phase run the present P."""
+        if rail.period_change is None:
+            return True
+        old = rail.period_change[1]
+        return rail.period_change[0] + 3 * (old + (old >> 2)) < cycle
+
+    def clock_running(self, index, phase):
+        """The phase runs periods that the model can follow: its rail regulates and the phase
+        states are known. A shed that the model left open is settled by the enable fall that ends
+        it, so one without a fall after the longest shed period did not happen."""
+        rail = self.rails[index]
+        period = rail.active["PERIOD"]
+        open_move = rail.undecided is not None and self.now - rail.undecided[1] <= 2 * (period + (period >> 2))
+        return (rail.state in (RAIL_SOFT_START, RAIL_RUN) and rail.prot == PROT_NORMAL and not rail.crowbar
+                and not open_move and not self.isolated[phase] and phase not in self.expect_isolation
+                and self.period_settled(rail, self.now))
+
+    def drop_clock(self, phase, why=None):
+        track = self.phases[phase]
+        if track.clock is not None and why:
+            self.check.note(f"P @{self.now} phase {phase}: periods no longer placed, {why}")
+        track.clock = None
+
+    def start_clock(self, cycle, phase, index):
+        """A phase whose enable rose starts running: at once in soft start, after its wake when
+        added. Its first period starts where the master counter equals its offset."""
+        if index >= self.num_rails:
+            return
+        rail = self.rails[index]
+        state = rail.members.get(phase)
+        if state not in ("waking", "active") or not self.clock_running(index, phase):
+            return
+        if state == "active":
+            earliest = latest = cycle - ENABLE_LAG
+        else:
+            wake = ((rail.active["PHASE_CTRL"] >> 16) & 0xFF) * 16
+            earliest = cycle - WAKE_EARLY + wake
+            latest = cycle + WAKE_LATE + wake
+        min_on = rail.active["PWM_TIMING"] & 0xFF
+        # Pulse placement: the count of phase p starts at (bitrev4(p) * MIN_ON) >> 4
+        start = (BITREV4[phase & 15] * min_on) >> 4
+        clock = PeriodClock(index, cycle, counts={(0, start)} if min_on else None)
+        self.phases[phase].clock = clock
+        self.later(latest + LENGTH_DELAY, self.first_period, phase, clock, earliest, latest)
+
+    def first_period(self, cycle, phase, clock, earliest, latest):
+        track = self.phases[phase]
+        if track.clock is not clock:
+            return
+        index = clock.rail
+        rail = self.rails[index]
+        if not self.clock_running(index, phase) or rail.members.get(phase) not in ("waking", "active"):
+            self.drop_clock(phase)
+            return
+        period = rail.active["PERIOD"]
+        offset = self.slot_offset(index, phase, cycle - LENGTH_DELAY)
+        if offset is None:
+            self.drop_clock(phase, "slot open at the first period")
+            return
+        first = earliest + (rail.period_start + offset - earliest) % period
+        if first + LENGTH_DELAY > cycle:
+            self.later(first + LENGTH_DELAY, self.first_period, phase, clock, earliest, latest)
+            return
+
+        # Every offset the phase may have seen until its first start must be this one, and an end
+        # of the wake that is not known closely enough must not straddle that start
+        seen = list(range(earliest, first, OFFSET_EARLY + OFFSET_LATE)) + [first]
+        if latest > first or any(self.slot_offset(index, phase, when) != offset for when in seen):
+            self.drop_clock(phase, "first period open")
+            return
+        clock.start = first
+        self.period_length(cycle, phase, clock)
+
+    def period_length(self, cycle, phase, clock):
+        """A phase takes its period length from its lateness against its offset (Interleaving)."""
+        track = self.phases[phase]
+        if track.clock is not clock:
+            return
+        index = clock.rail
+        rail = self.rails[index]
+        start = clock.start
+        period = rail.active["PERIOD"]
+        offset = self.slot_offset(index, phase, start)
+        if offset is None or not self.clock_running(index, phase):
+            self.drop_clock(phase, "slot offset open")
+            return
+        late = (start - rail.period_start - offset) % period
+        if late >= (period + 1) // 2:
+            late -= period
+        limit = period >> 2
+        clock.length = period - max(-limit, min(late, limit))
+        self.later(start + clock.length, self.period_begin, phase, clock, order=1)
+
+    def period_begin(self, cycle, phase, clock):
+        """A period ends and the next one starts. A shedding phase stops after its last period, and
+        one that became shedding too close to the end may still run one more."""
+        track = self.phases[phase]
+        if track.clock is not clock:
+            return
+        index = clock.rail
+        rail = self.rails[index]
+        self.close_period(phase, clock, cycle)
+        state = rail.members.get(phase)
+        if state == "shedding" and rail.members.changed.get(phase, -NEVER) < cycle - OFFSET_LATE:
+            self.drop_clock(phase)
+            return
+        if state not in ("waking", "active") or not self.clock_running(index, phase):
+            self.drop_clock(phase, "phase state near a period start")
+            return
+        clock.start = cycle
+        clock.length = None
+        clock.pulsed = False
+        clock.rise = None
+        self.later(cycle + LENGTH_DELAY, self.period_length, phase, clock)
+
+    def close_period(self, phase, clock, end):
+        """Keep the end of a period, and judge its pulse or skip against the light-load rule."""
+        clock.ends.append((end, clock.pulsed))
+        del clock.ends[:-64]
+        rail = self.rails[clock.rail]
+        start = clock.start
+
+        # The decision reads the settings of its start. A commit next to it, or sharing, whose trim
+        # the model does not know, leaves the pairs open.
+        near = [values for moved, values in rail.commits
+                if start - ONTIME_EARLY <= moved <= start + ONTIME_LATE]
+        regs = rail.commits_before(start - ONTIME_EARLY)
+        timing = regs["PWM_TIMING"]
+        if any(values["PWM_TIMING"] != timing or values["PERIOD"] != regs["PERIOD"] for values in near) or \
+                any((values["SHARE"] >> 28) & 1 for values in [regs] + near):
+            clock.counts = None
+            return
+        min_on = timing & 0xFF
+        skip = (timing >> 24) & 0xFF
+
+        # On-times of the traced duties that may be in force at the start, 0 before the first duty
+        # of this soft start
+        first = rail.soft_start_from if rail.soft_start_from is not None else -NEVER
+        duties = [(c, ontime_of(d, regs["PERIOD"])) for c, d, _, _ in rail.duties[-64:]
+                  if first <= c <= start + ONTIME_LATE]
+        before = [t for c, t in duties if c < start - ONTIME_EARLY]
+        ontimes = {before[-1] if before else 0} | {t for c, t in duties if c >= start - ONTIME_EARLY}
+        pulsed = clock.pulsed
+        counts = clock.counts if clock.counts is not None else every_count(min_on)
+        after, judged = light_load_step(counts, ontimes, skip, min_on, pulsed)
+        if judged:
+            what = "a pulse" if pulsed else "no pulse"
+            self.check.ok(bool(after), f"P @{start} phase {phase}: {what} in the period to {end}, which no "
+                          f"light-load count and dither index allows (on-times {sorted(ontimes)}, SKIP {skip}, "
+                          f"MIN_ON {min_on})")
+        clock.counts = after or None
+
+    def clock_rise(self, cycle, phase):
+        track = self.phases[phase]
+        clock = track.clock
+        if clock is None:
+            return
+        if clock.start is None or clock.pulsed:
+            self.drop_clock(phase, "rise outside the periods placed")
+            return
+        clock.pulsed = True
+        clock.rise = cycle
+
+    def clock_fall(self, cycle, phase, forced):
+        """A pulse lies across the middle of its period, centred unless a duty arrived during it.
+        A phase whose periods are not placed takes them from a centred pulse in its own slot."""
+        track = self.phases[phase]
+        clock = track.clock
+        index = self.phase_rail(phase)
+        if clock is not None:
+            if clock.rise is None or clock.length is None:
+                return
+            middle = clock.start + (clock.length >> 1)
+            width = cycle - clock.rise
+            rail = self.rails[clock.rail]
+            moved = any(clock.start - ONTIME_EARLY <= c <= cycle for c, _, _, _ in rail.duties[-32:])
+            if not forced and (not clock.rise < middle <= cycle or
+                               (not moved and clock.rise + (width + 1) // 2 != middle)):
+                self.drop_clock(phase, f"pulse {clock.rise} to {cycle} off the period from {clock.start}")
+            return
+        if forced or index >= self.num_rails or track.rise is None:
+            return
+        rail = self.rails[index]
+        if rail.members.get(phase) != "active" or not self.clock_running(index, phase) or \
+                track.enable_rise is None or track.rise <= track.enable_rise:
+            return
+        period = rail.active["PERIOD"]
+        width = cycle - track.rise
+        start = track.rise + (width + 1) // 2 - (period >> 1)
+        offset = self.slot_offset(index, phase, start)
+        if offset is None or (start - rail.period_start - offset) % period or start <= track.enable_rise:
+            return
+
+        # A start one count later with a period one count shorter places the pulse alike, and the
+        # next start is the same for both
+        clock = PeriodClock(index, track.rise, start, period)
+        clock.pulsed = True
+        clock.rise = track.rise
+        track.clock = clock
+        self.later(start + period, self.period_begin, phase, clock, order=1)
+
+    def skip_ends(self, phase, since):
+        """Ends of the periods without a pulse after the one that holds `since`, or None when the
+        model has not placed every period since then."""
+        clock = self.phases[phase].clock
+        if clock is None or clock.since > since:
+            return None
+        return [end for end, pulsed in clock.ends if end > since and not pulsed]
+
+    def skipped_averages(self, phase, cycle, since):
         """Averages of the skipped periods that ended since the last pulse, each from the latest
         sample at its end. True when they were placed, False when the model cannot place them."""
         track = self.phases[phase]
-        starts = self.skip_starts(phase, cycle, period)
-        if starts is None or since != track.rise:
+        ends = self.skip_ends(phase, since)
+        if ends is None:
             return False
         latency = self.iadc_latency()
         zero, gain = self.itrim(phase)
         oldest = track.samples[0][0] if track.samples else NEVER
 
-        # The first start ends the pulsed period, later ones end skipped periods. An end is taken
-        # once every sample near it has been seen, and one whose average may already count
-        # before that leaves the phase to the wide bound.
-        for end in starts[1:]:
+        # An end is taken once every sample near it has been seen, and one whose average may
+        # already count before that leaves the phase to the wide bound
+        for end in ends:
             if end <= track.skip_end:
                 continue
             if end + latency + 2 >= cycle:
@@ -1780,18 +2073,24 @@ class TraceModel:
             if not before or oldest >= end - latency - 2 - IADC_INTERVAL_MAX:
                 return False
             codes = near + before[-1:]
-            if any(code in (0, ICODE_MAX) for code in codes):
-                return False
-            values = [current_average(code, code, zero, gain) for code in codes]
+            values = [current_average(code, code, zero, gain) for code in codes if code not in (0, ICODE_MAX)]
+            flags = [0] * len(values)
+
+            # A clipped period keeps the average and the flag before it
+            if len(values) < len(codes):
+                low, high = track.average.last()
+                values += [low, high]
+                flags += list(track.flag.last())
             track.average.set(end + AVERAGE_EARLIEST, end + AVERAGE_LATEST + 1, min(values), max(values))
-            track.flag.set(end + AVERAGE_EARLIEST, end + AVERAGE_LATEST + 1, 0)
+            track.flag.set(end + AVERAGE_EARLIEST, end + AVERAGE_LATEST + 1, min(flags), max(flags))
             track.skip_end = end
             track.skip_open = True
         return True
 
     def widen_for_skips(self, phase, cycle, period, since=None, force=False):
         """A phase that has not risen for a while may have ended skipped periods. The model places
-        them when the phase is aligned, and otherwise takes every sample since as a candidate."""
+        them where it follows the phase's periods, and otherwise takes every sample since as a
+        candidate."""
         track = self.phases[phase]
         if not track.enable or self.isolated[phase]:
             return
@@ -1800,7 +2099,7 @@ class TraceModel:
             if not marks:
                 return
             since = max(marks)
-        if not force and self.skipped_averages(phase, cycle, period, since):
+        if not force and self.skipped_averages(phase, cycle, since):
             return
         if cycle - since <= SKIP_GAP * period and not force:
             return
@@ -2061,6 +2360,7 @@ class TraceModel:
         if self.isolated[phase] or phase in self.expect_isolation:
             return
         self.expect_isolation[phase] = (earliest, latest, cause)
+        self.drop_clock(phase)
         self.phases[phase].cause = cause
         self.phases[phase].isolated_at = latest
         self.add_record(earliest, cause, self.phase_rail(phase), phase)
@@ -2150,6 +2450,8 @@ class TraceModel:
                 track.cut = True
             elif not track.high:
                 track.oc_hold = cycle
+                if track.clock is not None and not track.clock.pulsed:
+                    self.drop_clock(phase, "overcurrent before the rise")
 
     def peak_done(self, cycle, phase, period, code, zero, gain):
         track = self.phases[phase]
@@ -2240,11 +2542,13 @@ class TraceModel:
             track.waiting = []
             track.valleys = {}
             self.enable_rise_event(cycle, phase, index)
+            self.start_clock(cycle, phase, index)
         if before[2] and not enable:
             # A period held off by a crowbar or a fault may end as a skipped one before the enable falls
             if rail.crowbar or rail.state not in (RAIL_SOFT_START, RAIL_RUN):
                 self.widen_for_skips(phase, cycle, period, force=True)
             track.enable_fall = cycle
+            self.drop_clock(phase)
             self.enable_fall_event(cycle, phase, index)
             if self.isolated[phase] or phase in self.expect_isolation:
                 self.later(cycle, self.check_enabled_phase, index, order=3)
@@ -2267,11 +2571,13 @@ class TraceModel:
                 check.ok(gap >= (3 * min(period, self.prev_period(rail))) // 8,
                          f"{label}: two rises {gap} cycles apart, P {period}")
 
-                # A long gap hides a skipped period, whose average was written somewhere inside it
-                self.widen_for_skips(phase, cycle, period, since=track.rise)
+            # Skipped periods since the last rise or since the enable rose, the first pulse included
+            if rail.state in (RAIL_SOFT_START, RAIL_RUN):
+                self.widen_for_skips(phase, cycle, period)
             track.rise = cycle
             track.cut = False
             track.oc_hold = None
+            self.clock_rise(cycle, phase)
             if index < self.num_rails and rail.members.get(phase) == "waking":
                 rail.members[phase] = "active"
             self.later(cycle + self.iadc_latency(), self.valley_done, phase, cycle, order=1)
@@ -2285,6 +2591,7 @@ class TraceModel:
                     self.check_width(cycle, phase, rail, width)
                 track.waiting = [{"rise": track.rise, "fall": cycle, "width": width,
                                   "counted": bool(enable) and not self.isolated[phase]}]
+                self.clock_fall(cycle, phase, forced)
             if low:
                 check.ok(False, f"{label}: high to low without dead time")
 

@@ -8,8 +8,8 @@ from fractions import Fraction
 
 sys.dont_write_bytecode = True
 
-from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, Sample, TraceModel, clamps_soft_start, normalize,
-                       ontime_of, preset_duty, round20, sat, trim_voltage)
+from nvr_model import (GAIN_TABLE, CompConfig, CompensatorRail, Sample, TraceModel, every_count, light_load_step,
+                       normalize, ontime_of, preset_duty, round20, sat, trim_voltage)
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -55,21 +55,26 @@ def test_first_output():
     expect(second.output == sat(partial + ((coefs[0] * (-3 << 16) + (1 << 19)) >> 20), 32), "second output")
 
 
-def test_clamps_and_boost():
-    # A first sample of 1700 above the committed 1600 with the preset off, a ramp down that clamps
+def test_ramp_down_and_boost():
+    # A ramp down from a pre-charge with the preset off and b0 of 4.0. Y0 is DMIN << 14 = 16777216,
+    # and e = -100 gives u = 16777216 - 4 * (100 << 16) = -9437184, frozen at Y0 with duty DMIN.
     coefs = [1 << 22, 0, 0, 0, 1 << 20, 0, 0]
-    cfg = CompConfig(dmin=0x0400, dmax=0x2000, period=600, vtarget=1600)
+    cfg = CompConfig(dmin=0x0400, dmax=0x2000, period=600)
     rail = CompensatorRail()
-    rail.preset(preset_duty(1700, 0, cfg), clamps_soft_start(1700, 0, cfg))
+    rail.preset(preset_duty(1700, 0, cfg))
     for _ in range(20):
-        result = rail.step(4000, coefs, cfg, soft_start=True)
-    expect(result.history == 0x2000 << 14, "ramp-down history held at DMAX")
-    expect(result.duty == 0x2000, "duty at DMAX")
-    result = rail.step(-4000, coefs, cfg, soft_start=True)
-    expect(result.history == 0x0400 << 14, "history leaves the clamp at once")
+        result = rail.step(-100, coefs, cfg, soft_start=True)
+    expect(result.frozen and result.output == -9437184 and result.duty == 0x0400, "ramp down frozen at DMIN")
+    expect(rail.outputs == [16777216] * 3 and rail.errors == [0] * 3, "history kept at DMIN with zero errors")
+
+    # The error turns and the first output above DMIN is 16777216 + 4 * (4 << 16), duty 1088
+    result = rail.step(4, coefs, cfg, soft_start=True)
+    expect(not result.frozen and result.history == 17825792 and result.duty == 1088, "the answer to e = 4 at once")
+
+    # An excursion that begins in run freezes at p[n] = 17825792
     for _ in range(20):
         result = rail.step(4000, coefs, cfg)
-    expect(result.frozen and rail.outputs == [0x0400 << 14] * 3 and result.duty == 0x2000, "run history frozen")
+    expect(result.frozen and rail.outputs == [17825792] * 3 and result.duty == 0x2000, "run history frozen")
 
     boost = CompConfig(dmin=0, dmax=0xE000, boost_enable=1, boost_threshold=20, boost_shift=4, period=600)
     rail = CompensatorRail()
@@ -129,7 +134,7 @@ def synthetic_trace(corrupt=None, gain=0, expected_gain=None):
 
     # Four active phases, so the error is scaled by G(4) = 12288
     rail = CompensatorRail()
-    cfg = CompConfig(dmin=0, dmax=0x4000, period=600, vtarget=1600)
+    cfg = CompConfig(dmin=0, dmax=0x4000, period=600)
     for number in range(40):
         strobe = start + 20 + 50 * number
         raw = 1600 + (number * 7) % 11 - 5
@@ -138,7 +143,7 @@ def synthetic_trace(corrupt=None, gain=0, expected_gain=None):
         lines.append(f"E {strobe + 4} 0 {raw} {target}")
         if number == 0:
             field = gain if expected_gain is None else expected_gain
-            rail.preset(preset_duty(raw, field, cfg), clamps_soft_start(raw, field, cfg))
+            rail.preset(preset_duty(raw, field, cfg))
         result = rail.step(target - raw, COEFS, cfg, 4, number == 0)
         duty = result.duty
         if number == corrupt:
@@ -245,20 +250,20 @@ def test_preset():
         print(f"FAIL preset replay: {message}")
     expect(check.failed == 0, "preset trace passes")
 
-    # Every sample carries VIN_GAIN for the rescale, not only the first, and the committed target.
-    # No current sample is traced, so V is 0 throughout.
+    # Every sample carries VIN_GAIN for the rescale, not only the first. No current sample is
+    # traced, so V is 0 throughout.
     model = TraceModel(1, 4)
     latched = []
     traced = model.duty
 
     def record(cycle, index, value):
         sample = model.rails[index].pending[0]
-        latched.append((sample.vin_gain, sample.config.vtarget, tuple(sample.valley_flags)))
+        latched.append((sample.vin_gain, tuple(sample.valley_flags)))
         traced(cycle, index, value)
 
     model.duty = record
     model.replay(synthetic_trace(gain=11185))
-    expect(len(latched) == 40 and set(latched) == {(11185, 1600, (0,))}, "every sample latches VIN_GAIN, VTARGET and V")
+    expect(len(latched) == 40 and set(latched) == {(11185, (0,))}, "every sample latches VIN_GAIN and V")
     check = TraceModel(1, 4).replay(synthetic_trace(gain=11185, expected_gain=0))
     expect(check.failed >= 1, "a soft start without its preset is found")
     check = TraceModel(1, 4).replay(synthetic_trace(gain=0, expected_gain=11185))
@@ -290,7 +295,7 @@ def test_hold():
         lines.append(f"W {2 + index} 0x{0x440 + 4 * index:03x} 0x{coef & 0xFFFFFF:x} 15 0")
     lines += ["W 8 0x10c 0x640 15 0", "W 9 0x13c 0x1 15 0", "W 9 0x100 0x100 2 0", "C 10 0"]
     rail = CompensatorRail()
-    cfg = CompConfig(vtarget=1600)
+    cfg = CompConfig()
 
     # 100 starts in its own slot and keeps the rail busy to 116, 103 waits for 117 and keeps it
     # busy to 132 from another slot, 203 is held for 217 and replaced by 206. A duty is traced 15
@@ -467,6 +472,149 @@ def test_skips_after_shed():
     expect(replay(currents) == 0, "rail current of the lowest phase skipping after a shed")
     expect(replay(currents[:8] + [currents[8] + 1] + currents[9:]) == 1,
            "a rail current one off after a shed and skipped periods is found")
+
+def test_light_load_count():
+    # The worked example of the interface specification (Pulse placement) at MIN_ON 16 and w = 10.
+    # Phase 0 starts at a = 0 and phase 1 at a = 8.
+    examples = {0: [(False, 10), (True, 4), (False, 14), (True, 8), (True, 2), (False, 12), (True, 6), (True, 0)],
+                8: [(True, 2), (False, 12), (True, 6), (True, 0), (False, 10), (True, 4), (False, 14), (True, 8)]}
+    for start, expected in examples.items():
+        counts = {(0, start)}
+        pattern = []
+        for _ in range(8):
+            pulsed = bool(light_load_step(counts, [160], 4, 16, True)[0])
+            counts, judged = light_load_step(counts, [160], 4, 16, pulsed)
+            pattern.append((pulsed, next(iter(counts))[1]))
+        expect(judged and pattern == expected, f"light-load example from a = {start}, {pattern}")
+    expect(light_load_step({(0, 4)}, [160], 4, 16, True)[0] == set(), "a pulse the count does not reach is found")
+
+    # Dither: 9 + 8/16 counts is 10 wide in the periods with bitrev4(k) < 8, which are the even k
+    expect(light_load_step({(2, 6)}, [152], 4, 16)[0] == {(3, 0)}, "dithered width 10 at k = 2 reaches MIN_ON")
+    expect(light_load_step({(1, 6)}, [152], 4, 16)[0] == {(2, 15)}, "width 9 at k = 1 does not")
+
+    # Outside the band the count holds, and below SKIP or at MIN_ON nothing is judged
+    expect(light_load_step({(5, 7)}, [48, 256], 4, 16, True) == ({(6, 7)}, False), "widths 3 and 16 not judged")
+
+    # A commit that lowered MIN_ON below a count reached holds the count at MIN_ON - 1
+    expect(light_load_step({(0, 14)}, [128], 4, 10)[0] == {(1, 9)}, "count held at MIN_ON - 1")
+    expect(every_count(16) == {(k, a) for k in range(16) for a in range(16)}, "every pair of an unknown phase")
+
+
+# Light-load pulses and skips of phases 0 to 3 at w = 10 and MIN_ON = 16, worked by hand from the
+# Pulse placement rule. The count of phase p starts at (bitrev4(p) * 16) >> 4 = bitrev4(p), which
+# is 0, 8, 4 and 12. A period pulses when a + 10 reaches 16 and leaves a + 10 - 16, and otherwise
+# skips and leaves a + 10. Five pulses of 16 carry the 80 counts of eight periods, so every
+# phase is back at its start value after eight periods and its pattern repeats. Each row gives
+# a + 10 with the decision, then the counts left.
+#   phase 0, a = 0:  10 S, 20 P, 14 S, 24 P, 18 P, 12 S, 22 P, 16 P, counts 10 4 14 8 2 12 6 0
+#   phase 1, a = 8:  18 P, 12 S, 22 P, 16 P, 10 S, 20 P, 14 S, 24 P, counts 2 12 6 0 10 4 14 8
+#   phase 2, a = 4:  14 S, 24 P, 18 P, 12 S, 22 P, 16 P, 10 S, 20 P, counts 14 8 2 12 6 0 10 4
+#   phase 3, a = 12: 22 P, 16 P, 10 S, 20 P, 14 S, 24 P, 18 P, 12 S, counts 6 0 10 4 14 8 2 12
+LIGHT_PATTERNS = ("SPSPPSPP", "PSPPSPSP", "SPPSPPSP", "PPSPSPPS")
+
+
+def light_rail(schedules, patterns=None, isolate=None, periods=10, dmin=1093):
+    """Small-build rail 0 in run at a light-load duty (DMIN 1093 gives t = 160, w = 10 and no
+    dither), with every phase's periods given as (start, length) and a pulse of MIN_ON = 16 in
+    each period marked P in its repeating pattern of pulses and skips. Every phase strobes a
+    current code in each cycle 2 modulo 10, and a code changes every 10 cycles, so a misplaced
+    period end reads another code. Returns the trace without rail currents, and the rail current
+    of each boundary by the Captures rule."""
+    patterns = patterns or LIGHT_PATTERNS
+    start = 17
+    lines = ["W 10 0x130 0x000404c0 15 0", "W 12 0x01c 0x0 15 0", "W 14 0x144 0x0 15 0",
+             f"W 15 0x118 0x{0xE0000000 | dmin:x} 15 0", "W 16 0x100 0x101 3 0", "C 17 0", "S 17 0 1",
+             "V 50 0 1600", "E 54 0 1600 1600", f"D 69 0 {dmin}", "S 56 0 2"]
+    lines += requests(start, periods)
+    lines += [f"P {start + 2} {phase} 0 0 1" for phase in range(4)]
+    end = start + periods * 600
+
+    def code(phase, strobe):
+        return 50 + 7 * phase + (strobe // 10) % 11
+
+    written = {phase: [] for phase in range(4)}
+    for phase, schedule in enumerate(schedules):
+        last = isolate[1] if isolate and isolate[0] == phase else end
+        strobes = [cycle for cycle in range(22, last, 10)]
+        lines += [f"A {cycle} {phase} {code(phase, cycle)}" for cycle in strobes]
+        pattern = patterns[phase]
+        for number, (first, length) in enumerate(schedule):
+            if first + length > last:
+                break
+            if pattern[number % len(pattern)] == "P":
+                rise = first + (length >> 1) - 8
+                lines += [f"P {rise} {phase} 1 0 1", f"P {rise + 16} {phase} 0 0 1"]
+                valley = max(s for s in strobes if s < rise)
+                peak = min(s for s in strobes if s > rise + 16)
+                written[phase].append((peak, (code(phase, valley) + code(phase, peak) + 1) >> 1))
+            else:
+                latest = max(s for s in strobes if s <= first + length)
+                written[phase].append((first + length, code(phase, latest)))
+    if isolate:
+        phase, cycle = isolate
+        lines += [f"G {cycle} {phase} 1", f"P {cycle + 3} {phase} 0 0 0"]
+
+    # The rail current of each boundary sums the latest average of every phase not isolated by then
+    currents = []
+    for number in range(1, periods):
+        boundary = start + number * 600
+        total = 0
+        for phase in range(4):
+            if isolate and isolate[0] == phase and isolate[1] < boundary:
+                continue
+            done = [value for cycle, value in written[phase] if cycle < boundary]
+            total += done[-1] if done else 0
+        currents.append((boundary, total))
+    lines.sort(key=lambda text: int(text.split()[1]))
+    return lines, currents
+
+
+def replay_currents(lines, currents, change=None):
+    traced = [f"I {boundary + 4} 0 {value + (1 if boundary == change else 0)}" for boundary, value in currents]
+    check = TraceModel(1, 4).replay(sorted(lines + traced, key=lambda text: int(text.split()[1])))
+    return check
+
+
+def test_light_load_periods():
+    # The enables rise in cycle 19, so every phase runs from 18. Phase 0 (offset 0) starts its
+    # first period at the boundary of 617 and phases 1 to 3 at their offsets 167, 317 and 467.
+    schedules = [[(first + 600 * n, 600) for n in range(10)] for first in (617, 167, 317, 467)]
+    lines, currents = light_rail(schedules)
+    check = replay_currents(lines, currents)
+    for message in check.messages:
+        print(f"FAIL light load: {message}")
+    expect(check.failed == 0, "rail currents of light-load periods placed from the first period")
+    expect(replay_currents(lines, currents, 1817).failed == 1, "a rail current one off at light load is found")
+
+    # Phase 1's pulse of its third period moved into its second, where a count of 2 plus 10 stays
+    # below MIN_ON
+    moved = [line.replace("P 1659 1 1 0 1", "P 1059 1 1 0 1").replace("P 1675 1 0 0 1", "P 1075 1 0 0 1")
+             for line in lines]
+    check = replay_currents(sorted(moved, key=lambda text: int(text.split()[1])), currents)
+    expect(any("P @767 phase 1: a pulse" in message for message in check.messages),
+           f"a light-load pulse in the wrong period is found, {check.messages[:2]}")
+
+    # Every phase counted from 0 instead of its own start value. Phase 1 then skips its first
+    # period, where a count of 8 plus 10 must pulse.
+    lines, currents = light_rail(schedules, patterns=[LIGHT_PATTERNS[0]] * 4)
+    check = replay_currents(lines, currents)
+    expect(any("P @167 phase 1: no pulse" in message for message in check.messages),
+           f"phases counted from 0 at light load are found, {check.messages[:2]}")
+
+    # Phase 3 is isolated at 2423, N falls to 3 and the offsets move from 150 to 200 counts.
+    # Phase 1 (150 to 200) runs one period of 650 counts and phase 2 (300 to 400) one of 700.
+    schedules[1] = [(167 + 600 * n, 600) for n in range(4)] + [(2567, 650)] + \
+        [(3217 + 600 * n, 600) for n in range(5)]
+    schedules[2] = [(317 + 600 * n, 600) for n in range(4)] + [(2717, 700)] + \
+        [(3417 + 600 * n, 600) for n in range(4)]
+    lines, currents = light_rail(schedules, isolate=(3, 2423))
+    check = replay_currents(lines, currents)
+    for message in check.messages:
+        print(f"FAIL light load after an isolation: {message}")
+    expect(check.failed == 0, "rail currents of periods placed through a re-interleave")
+    expect(replay_currents(lines, currents, 3617).failed == 1,
+           "a rail current one off after a re-interleave is found")
+
 
 def captured_rail(periods, zeros, width=40):
     """Small-build rail 0 in run whose phases have the given captures per period: a (valley,
@@ -723,17 +871,16 @@ def spec_partial(coefs, errors, outputs):
 
 
 class RuleRail:
-    """Steps 1 to 8 and the rescale, in the order the rule gives them. clamp is the choice made
-    at the first sample of the soft start."""
+    """Steps 1 to 8 and the rescale, in the order the rule gives them."""
 
-    def __init__(self, start=None, clamp=False):
+    def __init__(self, start=None):
         level = 0 if start is None else start * 16384
         self.errors = [0, 0, 0]
         self.outputs = [level] * 3
         self.preset = None if start is None else level
         self.average = 0 if start is None else start * 1024
         self.count = None
-        self.clamp = clamp
+        self.pinning = False
         self.record = False
 
     def step(self, error, coefs, cfg, count, soft_start, setpoint=0, vin_gain=0, valley=0):
@@ -746,14 +893,19 @@ class RuleRail:
         output = sat(partial + spec_product(coefs[0], output_error * 256), 32)
         low, high = cfg.dmin * 16384, cfg.dmax * 16384
         entered = scaled
+        self.pinned = False
         if cfg.dmin > cfg.dmax:
             history = high
-        elif soft_start and self.clamp:
-            history = min(max(output, low), high)
+        elif output > high and output_error > 0 and (soft_start or self.pinning):
+            history, self.pinned = high, True
         elif output < low and output_error < 0 or output > high and output_error > 0:
             history, entered = partial, 0
         else:
             history = output
+        if self.pinned or cfg.dmin > cfg.dmax and output_error > 0:
+            self.pinning = True
+        elif output_error <= 0 and output <= high:
+            self.pinning = False
         boost = 0
         if cfg.boost_enable and abs(error) > cfg.boost_threshold:
             boost = (abs(error) - cfg.boost_threshold) * 2**cfg.boost_shift * (1 if error > 0 else -1)
@@ -929,93 +1081,284 @@ def test_freeze():
     expect(not result.frozen and result.next_outputs[0] == start + (10 << 16), "f = 0 never freezes")
 
 
-def test_soft_start_and_crossed():
-    # The choice of the soft start, from its first sample and the VIN_GAIN of its hand-over cycle
-    cfg = CompConfig(vtarget=1600)
-    choices = [clamps_soft_start(value, field, cfg) for value, field in
-               ((1601, 0), (1600, 0), (1601, 12), (1601, 6710), (1601, 6711), (1601, 11185), (1601, 29826),
-                (1601, 29827), (4095, 0), (0, 0))]
-    expect(choices == [True, False, True, True, False, False, False, True, True, False],
-           f"clamp only above VTARGET with VIN_GAIN acting as 0, {choices}")
-
-    # An integrator started at 4096 with the committed target at 1600
-    limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600, vtarget=1600)
+def test_pinning():
+    # An integrator started at 4096 (Y0 = 67108864) with lo = 33554432 and hi = 134217728. At
+    # Nd 12 an error of e codes adds e << 16 to u and enters as e << 8.
+    limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600)
+    raised = CompConfig(dmin=0x0800, dmax=0x2400, period=600)
+    lowered = CompConfig(dmin=0x0800, dmax=0x1F00, period=600)
+    crossed = CompConfig(dmin=0x5000, dmax=0x4000, period=600)
     start = 4096 << 14
+    high = 0x2000 << 14
+    crossed_high = 0x4000 << 14
 
-    def soft_rail(cfg=limits, clamp=False):
+    def soft_rail(cfg=limits):
         rail = CompensatorRail()
-        rail.preset(4096, clamp)
+        rail.preset(4096)
         rail.step(0, INTEGRATOR, cfg, 12, True)
         return rail
 
-    # A rising ramp, or a ramp down with the preset on, freezes as in run
+    def pinned_rail():
+        rail = soft_rail()
+        rail.step(2000, INTEGRATOR, limits, 12, True)
+        return rail
+
+    # Soft start above DMAX with f > 0 is pinned: y = hi and e' enters
     rail = soft_rail()
     result = rail.step(2000, INTEGRATOR, limits, 12, True)
-    expect(result.frozen and result.next_outputs[0] == start and result.next_errors[0] == 0,
-           "soft start frozen above DMAX: p[n] and 0")
+    expect(result.pinned and result.pinning and not result.frozen and result.output == 198180864,
+           "soft start above DMAX is pinned")
+    expect(result.next_outputs == (high, start, start) and result.next_errors == (512000, 0, 0),
+           "pinned: hi and e' 512000 enter")
     expect(result.duty == 0x2000, "and traces DMAX")
+
+    # Pinning goes on into run, u = hi + (100 << 16) = 140771328
+    result = rail.step(100, INTEGRATOR, limits, 12, False)
+    expect(result.pinned and result.output == 140771328 and result.next_outputs == (high, high, start) and
+           result.next_errors == (25600, 512000, 0), "pinned in run while pinning")
+
+    # With DMAX raised to 0x2400 (hi 150994944) the next two outputs, 140771328 and 144048128,
+    # enter unclamped with duties 8592 and 8792, and the rail is still pinning. Back at 0x2000,
+    # u = 150601728 is pinned.
+    rail = pinned_rail()
+    below = [rail.step(error, INTEGRATOR, raised, 12, False) for error in (100, 50)]
+    expect([(r.history, r.duty, r.pinned, r.frozen, r.pinning) for r in below] ==
+           [(140771328, 8592, False, False, True), (144048128, 8792, False, False, True)],
+           "outputs below hi with f > 0 keep the rail pinning")
+    result = rail.step(100, INTEGRATOR, limits, 12, False)
+    expect(result.pinned and result.output == 150601728 and result.next_outputs[0] == high and
+           result.next_errors[0] == 25600 and result.duty == 0x2000, "pinned again after outputs below hi")
+
+    # f = 0 ends pinning below hi, so u = 147324928 then freezes at p[n] = 140771328, twice
+    rail = pinned_rail()
+    rail.step(100, INTEGRATOR, raised, 12, False)
+    result = rail.step(0, INTEGRATOR, raised, 12, False)
+    expect(not result.pinning and not result.frozen and result.history == 140771328, "f = 0 ends pinning")
+    for _ in range(2):
+        result = rail.step(100, INTEGRATOR, limits, 12, False)
+        expect(result.frozen and not result.pinned and result.output == 147324928 and
+               result.next_outputs[0] == 140771328 and result.next_errors[0] == 0,
+               "a run excursion after f = 0 freezes")
+
+    # f = 0 at u = hi, which is not above hi, ends it too, so e = 5 then freezes at hi
+    rail = pinned_rail()
+    result = rail.step(0, INTEGRATOR, limits, 12, False)
+    expect(not result.pinned and not result.pinning and result.output == high and result.history == high,
+           "u = hi is not above hi")
+    result = rail.step(5, INTEGRATOR, limits, 12, False)
+    expect(result.frozen and result.next_outputs[0] == high and result.next_errors[0] == 0,
+           "a run excursion after u = hi freezes")
+
+    # f < 0 ends it (u = hi - (10 << 16) = 133562368, duty 8152), and the next excursion in run
+    # freezes at p[n] = 133562368 with 0 entering, twice
+    rail = pinned_rail()
+    result = rail.step(-10, INTEGRATOR, limits, 12, False)
+    expect(not result.pinning and not result.frozen and result.history == 133562368 and result.duty == 8152 and
+           result.next_errors[0] == -2560, "f < 0 ends pinning")
+    for _ in range(2):
+        result = rail.step(2000, INTEGRATOR, limits, 12, False)
+        expect(result.frozen and not result.pinned and result.next_outputs[0] == 133562368 and
+               result.next_errors[0] == 0 and result.duty == 0x2000, "a run excursion after f < 0 freezes")
+
+    # f < 0 above a lowered DMAX (hi 130023424) enters u = 133562368 unclamped with duty 0x1F00
+    # and keeps the rail pinning, so the next output, u = 140115968, is pinned
+    rail = pinned_rail()
+    result = rail.step(-10, INTEGRATOR, lowered, 12, False)
+    expect(result.pinning and not result.pinned and not result.frozen and result.history == 133562368 and
+           result.next_errors[0] == -2560 and result.duty == 0x1F00,
+           "f < 0 above hi enters unclamped and keeps pinning")
+    result = rail.step(100, INTEGRATOR, lowered, 12, False)
+    expect(result.pinned and result.output == 140115968 and result.next_outputs[0] == 130023424 and
+           result.next_errors[0] == 25600 and result.duty == 0x1F00, "pinned after f < 0 above hi")
+
+    # f = 0 above the lowered DMAX, a sample read at the target, enters u = 134217728 with 0 and
+    # keeps pinning, so u = 140771328 next is pinned rather than frozen at 134217728
+    rail = pinned_rail()
+    result = rail.step(0, INTEGRATOR, lowered, 12, False)
+    expect(result.pinning and not result.pinned and not result.frozen and result.history == high and
+           result.next_errors[0] == 0 and result.duty == 0x1F00, "f = 0 above hi keeps pinning")
+    result = rail.step(100, INTEGRATOR, lowered, 12, False)
+    expect(result.pinned and result.output == 140771328 and result.next_outputs[0] == 130023424 and
+           result.next_errors[0] == 25600, "pinned after f = 0 above hi")
+
+    # Under the lowered DMAX, e = -10, 0 and -60 give u = 133562368, 133562368 and 129630208. The
+    # first two lie above hi and keep pinning, the third is the first with f <= 0 and u <= hi and
+    # ends it, so the excursion after it, u = 136183808, freezes at p[n] = 129630208.
+    rail = pinned_rail()
+    results = [rail.step(error, INTEGRATOR, lowered, 12, False) for error in (-10, 0, -60)]
+    expect([(r.output, r.history, r.pinned, r.frozen, r.pinning) for r in results] ==
+           [(133562368, 133562368, False, False, True), (133562368, 133562368, False, False, True),
+            (129630208, 129630208, False, False, False)], "the first output with f <= 0 and u <= hi ends pinning")
+    result = rail.step(100, INTEGRATOR, lowered, 12, False)
+    expect(result.frozen and result.output == 136183808 and result.next_outputs[0] == 129630208 and
+           result.next_errors[0] == 0, "and the next run excursion freezes")
+
+    # So does a freeze at DMIN: u = hi - (4000 << 16) lies below lo
+    rail = pinned_rail()
+    result = rail.step(-4000, INTEGRATOR, limits, 12, False)
+    expect(result.frozen and not result.pinning and result.next_outputs[0] == high and result.duty == 0x0800,
+           "frozen at DMIN ends pinning")
+    result = rail.step(100, INTEGRATOR, limits, 12, False)
+    expect(result.frozen and not result.pinned and result.next_errors[0] == 0, "and the next excursion freezes")
+
+    # In soft start, f < 0 ends pinning, and an output at hi with f > 0 that is not pinned does
+    # not start it again, so the first run output above hi freezes at hi
+    rail = pinned_rail()
+    rail.step(-10, INTEGRATOR, limits, 12, True)
+    result = rail.step(10, INTEGRATOR, limits, 12, True)
+    expect(not result.pinned and not result.pinning and result.history == high, "soft start at hi with f > 0")
+    result = rail.step(100, INTEGRATOR, limits, 12, False)
+    expect(result.frozen and result.output == 140771328 and result.next_outputs[0] == high,
+           "run excursion after an unpinned soft-start output freezes")
+
+    # An excursion that begins in run while not pinning freezes at Y0, and keeps freezing
+    rail = soft_rail()
+    for _ in range(2):
+        result = rail.step(2000, INTEGRATOR, limits, 12, False)
+        expect(result.frozen and not result.pinned and not result.pinning and result.next_outputs[0] == start and
+               result.next_errors[0] == 0, "an excursion that begins in run freezes")
+
+    # In soft start, a freeze below DMIN and an output above DMAX with f < 0 as in run
+    rail = soft_rail()
     result = rail.step(-4000, INTEGRATOR, limits, 12, True)
-    expect(result.frozen and result.next_outputs[0] == start and result.next_errors[0] == 0,
-           "soft start frozen below DMIN, the answer is not cut")
-    expect(result.duty == 0x0800, "and traces DMIN")
+    expect(result.frozen and result.next_outputs[0] == start and result.next_errors[0] == 0 and
+           result.duty == 0x0800, "soft start frozen below DMIN, the answer is not cut")
     result = rail.step(30, INTEGRATOR, limits, 12, True)
     expect(not result.frozen and result.next_outputs[0] == start + (30 << 16), "inside the limits y = u")
-    lowered = CompConfig(dmin=0x0800, dmax=0x0C00, period=600, vtarget=1600)
-    rail = soft_rail(lowered)
-    result = rail.step(-10, INTEGRATOR, lowered, 12, True)
-    expect(not result.frozen and result.next_outputs[0] == start - (10 << 16) and result.duty == 0x0C00,
-           "soft start above DMAX with f < 0 enters unclamped")
+    narrow = CompConfig(dmin=0x0800, dmax=0x0C00, period=600)
+    rail = soft_rail(narrow)
+    result = rail.step(-10, INTEGRATOR, narrow, 12, True)
+    expect(not result.frozen and not result.pinned and result.next_outputs[0] == start - (10 << 16) and
+           result.duty == 0x0C00, "soft start above DMAX with f < 0 enters unclamped")
 
-    # A ramp down from a pre-charge with the preset off clamps
-    rail = soft_rail(clamp=True)
-    result = rail.step(2000, INTEGRATOR, limits, 12, True)
-    expect(not result.frozen and result.next_outputs[0] == 0x2000 << 14, "ramp down clamps at DMAX")
-    expect(result.next_errors[0] == 2000 << 8, "and its error enters")
-    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
-    expect(result.next_outputs[0] == 0x0800 << 14 and result.next_errors[0] == -4000 << 8, "ramp down clamps at DMIN")
-    result = rail.step(-4000, INTEGRATOR, limits, 12, True)
-    expect(result.next_outputs[0] == 0x0800 << 14 and result.duty == 0x0800, "and stays there")
-
-    # The clamp is for that soft start only: its run samples freeze, and a new preset chooses again
-    result = rail.step(-4000, INTEGRATOR, limits, 12, False)
-    expect(result.frozen and result.next_outputs[0] == 0x0800 << 14, "a run sample after a clamped soft start freezes")
+    # A rescale while pinning that leaves the history above DMAX. At the change from Nd 12 to 4
+    # f = 25600 and e' = 76800, the output is pinned, and r = 12288 moves hi and Y0 about
+    # R = 4369 << 14 to 15838 << 14 and 3550 << 14, while 512000 becomes 1536000. The next output,
+    # u = (15838 << 14) + (768 << 8), is pinned again.
+    rail = CompensatorRail()
     rail.preset(4096)
-    rail.step(0, INTEGRATOR, limits, 12, True)
-    expect(rail.step(-4000, INTEGRATOR, limits, 12, True).frozen, "the next soft start freezes")
-    rail = soft_rail(clamp=True)
-    rail.clear()
-    rail.step(0, INTEGRATOR, limits, 12, True)
-    expect(rail.step(-4000, INTEGRATOR, limits, 12, True).frozen, "a clear drops the choice")
+    rail.step(0, INTEGRATOR, limits, 12, True, 1600, 11185)
+    rail.step(2000, INTEGRATOR, limits, 12, True, 1600, 11185)
+    result = rail.step(100, INTEGRATOR, limits, 4, False, 1600, 11185)
+    expect(result.changed and result.pinned and result.output_error == 25600 and result.history == high and
+           result.ratio == 12288 and result.level == 4369 << 14, "pinned at a change of gain")
+    expect(result.next_outputs == (15838 << 14, 15838 << 14, 3550 << 14) and result.next_errors == (76800, 1536000, 0),
+           "the pinned history rescaled above DMAX")
+    result = rail.step(1, INTEGRATOR, limits, 4, False, 1600, 11185)
+    expect(result.pinned and result.output == 259686400 and result.next_outputs[0] == high and
+           result.next_errors[0] == 768, "pinned again after the rescale")
 
-    # With the preset off, a start above the target must still get pulses whose low side pulls
-    # the output down. Under the clamp the negative errors enter and the b1 to b3 terms give
-    # pulses as the error shrinks, and a frozen history would stay at duty 0.
-    floor = CompConfig(dmin=0, dmax=0xE000, period=600, vtarget=1600)
-    errors = (-200, -150, -100, -60, -30, -10)
+    # A rescale while pinning that leaves the history below DMAX. Pinned at Nd 4 with e' = 768000,
+    # the change to Nd 12 has f = 76800, u = hi + 19660800 and is pinned, then r = 1365 moves hi to
+    # 71581696 + 20873580 = 92455276 and Y0 to 71581696 - 1490580 = 70091116, and 768000 becomes
+    # 255938 (255937.5 rounded up). With e = 100 the next six outputs, 92455276 + k (100 << 16),
+    # stay below hi and enter unclamped, and the seventh, 138330476, is pinned.
     rail = CompensatorRail()
-    rail.preset(preset_duty(1800, 0, floor), clamps_soft_start(1800, 0, floor))
-    duties = [rail.step(error, COEFS, floor, 12, True).duty for error in errors]
-    expect(duties[0] == 0 and min(duties[1:]) > 0, f"ramp down from above the target pulses, {duties}")
+    rail.preset(4096)
+    rail.step(0, INTEGRATOR, limits, 4, True, 1600, 11185)
+    rail.step(1000, INTEGRATOR, limits, 4, True, 1600, 11185)
+    result = rail.step(100, INTEGRATOR, limits, 12, False, 1600, 11185)
+    expect(result.changed and result.pinned and result.output == 153878528 and result.ratio == 1365 and
+           result.next_outputs == (92455276, 92455276, 70091116) and result.next_errors == (25600, 255938, 0),
+           "the pinned history rescaled below DMAX")
+    results = [rail.step(100, INTEGRATOR, limits, 12, False, 1600, 11185) for _ in range(7)]
+    expect([r.history for r in results[:6]] == [92455276 + k * (100 << 16) for k in range(1, 7)] and
+           not any(r.pinned or r.frozen for r in results[:6]) and all(r.pinning for r in results[:6]) and
+           [r.duty for r in results[:6]] == [(92455276 + k * (100 << 16)) >> 14 for k in range(1, 7)],
+           "outputs below DMAX after the rescale enter unclamped while pinning")
+    expect(results[6].pinned and results[6].output == 138330476 and results[6].history == high,
+           "the seventh is pinned again")
+
+    # A clear ends pinning: the zero history gives u = 3000 << 16 above hi, frozen at 0
+    rail = pinned_rail()
+    rail.clear()
+    result = rail.step(3000, INTEGRATOR, limits, 12, False)
+    expect(result.frozen and not result.pinned and result.next_outputs[0] == 0, "a clear ends pinning")
+
+    # A ramp down from a pre-charge with the preset off freezes at DMIN. With DMIN 0 every term is
+    # 0, so the duty stays 0 until the error turns.
+    floor = CompConfig(dmin=0, dmax=0xE000, period=600)
     rail = CompensatorRail()
-    rail.preset(preset_duty(1500, 0, floor), clamps_soft_start(1500, 0, floor))
-    duties = [rail.step(error, COEFS, floor, 12, True).duty for error in errors]
-    expect(duties == [0] * 6 and rail.outputs == [0] * 3, "the same errors in a rising soft start stay frozen at 0")
+    rail.preset(preset_duty(1800, 0, floor))
+    results = [rail.step(error, COEFS, floor, 12, True) for error in (-200, -150, -100, -60, -30, -10)]
+    expect(all(r.frozen and r.duty == 0 for r in results) and rail.outputs == [0] * 3 and rail.errors == [0] * 3,
+           "a ramp down with the preset off stays frozen at 0")
     rail = CompensatorRail()
-    rail.preset(preset_duty(1800, 11185, floor), clamps_soft_start(1800, 11185, floor))
+    rail.preset(preset_duty(1800, 11185, floor))
     results = [rail.step(error, INTEGRATOR, floor, 12, True) for error in (-1500, -1500, -1500)]
     expect(results[0].duty == 0 and all(r.frozen for r in results) and rail.outputs[0] == 4915 << 14,
            "a ramp down with the preset on freezes at d0 4915")
 
-    # Crossed limits hold y at DMAX and take e', in run and in soft start
-    crossed = CompConfig(dmin=0x5000, dmax=0x4000, period=600)
+    # Crossed limits give y = DMAX and take e', in run and in soft start
     for soft in (False, True):
         rail = CompensatorRail()
         rail.preset(0x4000)
         results = [rail.step(error, INTEGRATOR, crossed, 12, soft) for error in (0, 3000, -3000, 3000)]
-        expect(all(r.next_outputs[0] == 0x4000 << 14 and r.duty == 0x4000 and not r.frozen for r in results),
-               f"crossed limits give DMAX, soft start {soft}")
+        expect(all(r.next_outputs[0] == crossed_high and r.duty == 0x4000 and not r.frozen and not r.pinned
+                   for r in results), f"crossed limits give DMAX, soft start {soft}")
         expect([r.next_errors[0] for r in results] == [0, 3000 << 8, -3000 << 8, 3000 << 8],
                f"crossed limits take e', {soft}")
+        expect([r.pinning for r in results] == [False, True, False, True],
+               f"crossed limits start pinning with f > 0, and f < 0 below their hi ends it, {soft}")
+
+    # Crossed limits come first, so an output under them is not pinned, even with
+    # u = hi + (3000 << 16) above their DMAX. With f > 0 the rail goes on pinning, and the next
+    # output, u = crossed_high + (100 << 16) = 274989056, is pinned. With f < 0, u = hi - (3000 << 16)
+    # lies below their hi and ends pinning, and that output freezes at crossed_high.
+    for soft in (False, True):
+        rail = pinned_rail()
+        result = rail.step(3000, INTEGRATOR, crossed, 12, soft)
+        expect(not result.pinned and result.pinning and result.output == 330825728 and
+               result.next_outputs[0] == crossed_high and result.next_errors[0] == 768000,
+               f"crossed limits while pinning, soft start {soft}")
+        result = rail.step(100, INTEGRATOR, limits, 12, False)
+        expect(result.pinned and result.output == 274989056 and result.next_outputs[0] == high and
+               result.next_errors[0] == 25600, f"pinned after crossed limits with f > 0, soft start {soft}")
+        rail = pinned_rail()
+        result = rail.step(-3000, INTEGRATOR, crossed, 12, soft)
+        expect(not result.pinning and result.output == -62390272 and result.next_outputs[0] == crossed_high and
+               result.next_errors[0] == -768000,
+               f"crossed limits with f < 0 and u below their hi end pinning, soft start {soft}")
+        result = rail.step(100, INTEGRATOR, limits, 12, False)
+        expect(result.frozen and result.output == 274989056 and result.next_outputs[0] == crossed_high and
+               result.next_errors[0] == 0, f"and the next run excursion freezes, soft start {soft}")
+
+    # Crossed limits with f > 0 start pinning, in run as in soft start and whatever u is. From Y0,
+    # e = 10 gives u = 67764224 below their hi and e = 4000 gives u = 329252864 above it. The next
+    # output, u = crossed_high + (100 << 16) = 274989056 under the usual limits, is pinned.
+    for soft in (False, True):
+        for error in (10, 4000):
+            rail = soft_rail()
+            result = rail.step(error, INTEGRATOR, crossed, 12, soft)
+            expect(not result.pinned and result.pinning and result.output == start + (error << 16) and
+                   result.next_outputs[0] == crossed_high and result.next_errors[0] == error << 8,
+                   f"crossed limits with f > 0 start pinning, e = {error}, soft start {soft}")
+            result = rail.step(100, INTEGRATOR, limits, 12, False)
+            expect(result.pinned and result.output == 274989056 and result.next_outputs[0] == high and
+                   result.next_errors[0] == 25600, f"then a run excursion is pinned, e = {error}, soft start {soft}")
+
+    # Crossed limits with f = 0 or f < 0 do not start it, so the same excursion then freezes
+    for soft in (False, True):
+        for error in (0, -10):
+            rail = soft_rail()
+            result = rail.step(error, INTEGRATOR, crossed, 12, soft)
+            expect(not result.pinned and not result.pinning and result.next_outputs[0] == crossed_high,
+                   f"crossed limits with e = {error} do not pin, soft start {soft}")
+            result = rail.step(100, INTEGRATOR, limits, 12, False)
+            expect(result.frozen and result.output == 274989056 and result.next_outputs[0] == crossed_high and
+                   result.next_errors[0] == 0, f"then a run excursion freezes, e = {error}, soft start {soft}")
+
+    # Crossed limits below the pinned level (DMIN 0x1800, DMAX 0x1000, hi 67108864) with f < 0 and
+    # u = 133562368 above their hi keep pinning, so u = 67108864 + (5000 << 16) = 394788864 next is
+    # pinned
+    low_crossed = CompConfig(dmin=0x1800, dmax=0x1000, period=600)
+    rail = pinned_rail()
+    result = rail.step(-10, INTEGRATOR, low_crossed, 12, False)
+    expect(result.pinning and result.output == 133562368 and result.next_outputs[0] == 67108864 and
+           result.next_errors[0] == -2560, "crossed limits with f < 0 above their hi keep pinning")
+    result = rail.step(5000, INTEGRATOR, limits, 12, False)
+    expect(result.pinned and result.output == 394788864 and result.next_outputs[0] == high and
+           result.next_errors[0] == 1280000, "then pinned under the usual limits")
 
 
 def test_traced_duty():
@@ -1303,19 +1646,27 @@ def test_recursion():
 
 
 def test_rule_rail():
-    # Random limits, counts, soft-start flags and choices, boost, T - D, VIN_GAIN, V and errors
+    # Random limits, counts, soft-start flags, boost, T - D, VIN_GAIN, V and errors
     # near the target against the rule written out above, with a few errors large enough to
     # saturate e' or f
     generator = random.Random(7)
     mismatches = 0
-    frozen = changed = from_target = clamped = soft_frozen = held = excluded = far = recorded = unrecorded = 0
+    frozen = changed = from_target = soft_frozen = soft_pinned = run_pinned = ended = refrozen = 0
+    kept = excluded = far = recorded = unrecorded = survived = repinned = 0
+    crossed_start = turned_above = pinned_after_turn = 0
+
+    def differs(result, expected, model, rule):
+        return (result.output_error, result.output, result.duty) != expected or \
+            list(result.next_errors) != rule.errors or list(result.next_outputs) != rule.outputs or \
+            model.average != rule.average or model.learned != rule.record or result.pinned != rule.pinned or \
+            model.pinning != rule.pinning
+
     for run in range(100):
         start = generator.choice((None, 0, 2000, 4369, 12000))
-        clamp = start is not None and generator.random() < 0.4
         model = CompensatorRail()
         if start is not None:
-            model.preset(start, clamp)
-        rule = RuleRail(start, clamp)
+            model.preset(start)
+        rule = RuleRail(start)
         count = generator.randint(0, 12)
         vin_gain = generator.choice((0, 6710, 6711, 11185, 22369, 29826, 29827))
         valley = generator.randint(0, 1)
@@ -1330,37 +1681,119 @@ def test_rule_rail():
             if generator.random() < 0.05:
                 dmin, dmax = dmax, dmin
             cfg = CompConfig(dmin=dmin, dmax=dmax, boost_enable=generator.random() < 0.3,
-                             boost_threshold=generator.choice((8, 16, 40)), boost_shift=2, period=600,
-                             vtarget=generator.randint(1400, 1800))
+                             boost_threshold=generator.choice((8, 16, 40)), boost_shift=2, period=600)
             error = round(generator.gauss(0, 150)) if generator.random() < 0.5 else generator.randint(-18, 18)
             if generator.random() < 0.03:
                 error = generator.randint(-40000, 40000)
             setpoint = generator.randint(-200, 4095)
             soft = number < 5 or 30 <= number < 36
             learned = model.learned
+            was_pinning = model.pinning
             result = model.step(error, COEFS, cfg, count, soft, setpoint, vin_gain, valley)
             expected = rule.step(error, COEFS, cfg, count, soft, setpoint, vin_gain, valley)
-            if (result.output_error, result.output, result.duty) != expected or \
-                    list(result.next_errors) != rule.errors or list(result.next_outputs) != rule.outputs or \
-                    model.average != rule.average or model.learned != rule.record:
-                mismatches += 1
+            mismatches += differs(result, expected, model, rule)
             frozen += result.frozen
             soft_frozen += soft and result.frozen
-            clamped += soft and clamp and dmin <= dmax and not dmin << 14 <= result.output <= dmax << 14
+            soft_pinned += soft and result.pinned
+            run_pinned += not soft and result.pinned
+            ended += was_pinning and not soft and not result.pinning
+            crossed_start += not was_pinning and result.pinning and cfg.dmin > cfg.dmax
+            turned_above += was_pinning and result.pinning and result.output_error <= 0
             inside = dmin <= dmax and dmin << 14 <= result.output <= dmax << 14 and result.boost == 0
-            held += inside and not result.learning
+            kept += inside and not result.learning
             excluded += abs(error) <= 16 and not inside
             far += abs(error) > 16 and result.learning
             unrecorded += inside and not soft and valley and not learned and abs(error) > 16
             recorded += model.learned and not learned
             changed += result.changed
             from_target += result.changed and 6711 <= vin_gain <= 29826
+
+    # Soft starts under a DMAX below their level that lag a ramp, so the error grows by a fixed
+    # step per output, for a few outputs into run and then stays. Pinning goes on into run and
+    # ends there. A few outputs have crossed limits or a large error.
+    for run in range(100):
+        dmax = generator.randrange(0x0200, 0x4000, 0x100)
+        dmin = generator.choice((0, dmax // 2))
+        start = min(max(generator.choice((0, 2000, 4369, 12000)), dmin), dmax)
+        model = CompensatorRail()
+        model.preset(start)
+        rule = RuleRail(start)
+        slope = generator.randint(1, 40)
+        soft_outputs = generator.randint(2, 10)
+        ramp_end = soft_outputs + generator.randint(0, 8)
+        count = generator.randint(0, 12)
+        vin_gain = generator.choice((0, 11185))
+        over = False
+        dipped = False
+        turned = False
+        for number in range(30):
+            if generator.random() < 0.1:
+                count = generator.randint(0, 12)
+            error = slope * min(number + 1, ramp_end) + generator.randint(-1, 1)
+            if generator.random() < 0.1:
+                error = round(generator.gauss(0, 150))
+            cfg = CompConfig(dmin=dmin, dmax=dmax, period=600)
+            if generator.random() < 0.03:
+                cfg = CompConfig(dmin=dmax + 1, dmax=dmax, period=600)
+            soft = number < soft_outputs
+            was_pinning = model.pinning
+            result = model.step(error, COEFS, cfg, count, soft, 1600, vin_gain)
+            expected = rule.step(error, COEFS, cfg, count, soft, 1600, vin_gain)
+            mismatches += differs(result, expected, model, rule)
+            soft_pinned += soft and result.pinned
+            run_pinned += not soft and result.pinned
+            ended += was_pinning and not soft and not result.pinning
+            crossed_start += not was_pinning and result.pinning and cfg.dmin > cfg.dmax
+            pinned_after_turn += turned and result.pinned
+            turned = was_pinning and result.pinning and result.output_error <= 0
+            turned_above += turned
+            refrozen += over and result.frozen and result.output > dmax << 14
+            over |= was_pinning and not soft and not result.pinning
+            below = was_pinning and not soft and not result.pinned and result.pinning
+            survived += below
+            repinned += dipped and result.pinned
+            dipped = (dipped or below) and result.pinning
+
+    # Soft starts pinned under a fixed lag, with DMAX lowered in run while pinning, so that the
+    # history lies above the new DMAX. The sample of that output and a few later ones read the
+    # target or a few codes past it.
+    for run in range(100):
+        dmax = generator.randrange(0x0800, 0x4000, 0x100)
+        lowered = dmax - generator.choice((0x40, 0x100, 0x400))
+        model = CompensatorRail()
+        model.preset(dmax)
+        rule = RuleRail(dmax)
+        lag = generator.randint(1, 8)
+        soft_outputs = generator.randint(2, 8)
+        lower_at = soft_outputs + generator.randint(0, 4)
+        count = generator.choice((4, 6, 12))
+        turned = False
+        for number in range(24):
+            error = lag
+            if number == lower_at or number > lower_at and generator.random() < 0.3:
+                error = generator.randint(-3, 0)
+            soft = number < soft_outputs
+            cfg = CompConfig(dmin=0, dmax=dmax if number < lower_at else lowered, period=600)
+            was_pinning = model.pinning
+            result = model.step(error, COEFS, cfg, count, soft, 1600, 0)
+            expected = rule.step(error, COEFS, cfg, count, soft, 1600, 0)
+            mismatches += differs(result, expected, model, rule)
+            pinned_after_turn += turned and result.pinned
+            turned = was_pinning and result.pinning and result.output_error <= 0
+            turned_above += turned
     expect(mismatches == 0, f"model against the rule, {mismatches} mismatches")
+    expect(crossed_start > 10 and turned_above > 10 and pinned_after_turn > 10,
+           f"crossed limits with f > 0 start pinning ({crossed_start}), outputs above DMAX with f <= 0 keep "
+           f"it ({turned_above}) and the next output above DMAX is pinned ({pinned_after_turn})")
+    expect(refrozen > 10, f"a run excursion after pinning ended freezes ({refrozen})")
+    expect(survived > 10 and repinned > 10,
+           f"run outputs not pinned keep the rail pinning ({survived}), which pins again ({repinned})")
     expect(frozen > 50 and changed > 100 and 30 < from_target < changed - 30,
            f"random runs freeze ({frozen}) and rescale ({changed}, {from_target} about T - D)")
-    expect(soft_frozen > 10 and clamped > 10 and held > 50 and excluded > 50 and far > 50 and recorded > 20 and
-           unrecorded > 20,
-           f"soft starts freeze ({soft_frozen}) and clamp ({clamped}), counting samples hold A ({held}), "
+    expect(soft_frozen > 10 and soft_pinned > 10 and run_pinned > 10 and ended > 10 and kept > 50 and excluded > 50 and
+           far > 50 and recorded > 20 and unrecorded > 20,
+           f"soft starts freeze ({soft_frozen}) and pin ({soft_pinned}), pinning goes on in run ({run_pinned}) and "
+           f"ends there ({ended}), counting samples keep A ({kept}), "
            f"samples near the target are left out ({excluded}), far ones move A ({far}), "
            f"records set ({recorded}) and left unset by a far sample ({unrecorded})")
 
@@ -1394,36 +1827,42 @@ def test_rescale_states():
     expect(replay(4785, 6711, 500).failed == 1, "a rescale about A with VIN_GAIN legal is found")
     expect(replay(4785, 6710, 500).failed == 0, "VIN_GAIN 6710 rescales about A")
 
-    # The first sample of a soft start (1700, its T loaded from it) chooses between the clamp and
-    # the freeze with its VIN_GAIN and VTARGET. The second sample is 3000 codes low, so u lies
-    # above DMAX, and the third has e = 0 and traces the history, DMAX under the clamp and d0
-    # under the freeze. Its two later samples carry the VTARGET committed after the first.
-    def chosen(vin_gain, first_target, later_target, duty, soft=(True, True)):
+    # A soft start on a set with b0, b1 and a1 of 1.0, so p[n] = (e'[n-1] << 8) + y[n-1], from
+    # samples of 1700 (T of the first loaded from it) and errors 0, 3000, 1 and -100, with DMIN
+    # 0x0800 and DMAX 0x2000. When the second output is pinned and the rail goes on pinning into
+    # run, the third enters hi with e' = 256, and the fourth traces u = hi + (1 << 16) - (100 << 16),
+    # duty 7796. A freeze at run entry would leave hi + (3000 << 16) for a duty of DMAX. When the
+    # excursion begins in run, it freezes at Y0, the third traces Y0 + (1 << 16) and the fourth
+    # freezes at DMIN.
+    def excursion(duties, vin_gain=0, soft=True, steps=None):
         model = TraceModel(1, 4)
         rail = model.rails[0]
-        rail.coef[0] = INTEGRATOR
-        limits = CompConfig(dmin=0x0800, dmax=0x2000, period=600)
-        d0 = preset_duty(1700, vin_gain, limits)
-        steps = ((1700, first_target, True), (4700, later_target, soft[0]), (1700, later_target, soft[1]))
-        for number, (target, vtarget, in_soft_start) in enumerate(steps):
+        rail.coef[0] = [1 << 20, 1 << 20, 0, 0, 1 << 20, 0, 0]
+        steps = steps or ((0, True, 0x2000), (3000, soft, 0x2000), (1, False, 0x2000), (-100, False, 0x2000))
+        for number, (error, in_soft_start, dmax) in enumerate(steps):
             at = 100 * (number + 1)
-            cfg = CompConfig(dmin=0x0800, dmax=0x2000, period=600, vtarget=vtarget)
-            rail.pending.append(Sample(at, at + 4, at + 4, 1700, target, [0], [12], [0], cfg, at + 19, vin_gain,
-                                       number == 0, soft_start=in_soft_start))
-        for number, value in enumerate((d0, 0x2000, duty)):
+            limits = CompConfig(dmin=0x0800, dmax=dmax, period=600)
+            rail.pending.append(Sample(at, at + 4, at + 4, 1700, 1700 + error, [0], [12], [0], limits, at + 19,
+                                       vin_gain, number == 0, soft_start=in_soft_start))
+        for number, value in enumerate(duties):
             model.duty(100 * (number + 1) + 19, 0, value)
         return model.check.failed
 
-    expect(chosen(0, 1699, 1699, 0x2000) == 0 and chosen(0, 1699, 1699, 0x0800) == 1,
-           "preset off above VTARGET clamps at DMAX")
-    expect(chosen(0, 1699, 4000, 0x2000) == 0, "the clamp holds after VTARGET is raised above T")
-    expect(chosen(0, 1700, 1700, 0x0800) == 0 and chosen(0, 1700, 1700, 0x2000) == 1,
-           "a first sample at VTARGET freezes")
-    expect(chosen(0, 1700, 1000, 0x0800) == 0, "the freeze holds after VTARGET is lowered below T")
-    expect(chosen(11185, 1000, 1000, 4642) == 0 and chosen(11185, 1000, 1000, 0x2000) == 1,
-           "a ramp down with the preset on freezes at d0 4642")
-    expect(chosen(12, 1000, 1000, 0x2000) == 0, "VIN_GAIN 12 acts as 0 and clamps")
-    expect(chosen(0, 1699, 1699, 0x0800, (False, False)) == 0, "run samples after a clamped start freeze")
+    expect(excursion((0x0800, 0x2000, 0x2000, 7796)) == 0, "a soft-start excursion is pinned into run")
+    expect(excursion((0x0800, 0x2000, 0x2000, 0x2000)) == 1, "a freeze at run entry is found")
+    expect(excursion((4642, 0x2000, 0x2000, 7796), 11185) == 0, "pinned with the preset on at d0 4642")
+    expect(excursion((0x0800, 0x2000, 2052, 0x0800), soft=False) == 0, "an excursion that begins in run freezes")
+    expect(excursion((0x0800, 0x2000, 0x2000, 7796), soft=False) >= 1, "pinning that begins in run is found")
+
+    # The same start with DMAX raised to 0x6000 for the third sample, whose u = 330891264 then
+    # enters unclamped (duty 20196) while the rail goes on pinning. The fourth, u = 331022336 at
+    # DMAX 0x2000, is pinned, and the fifth traces 7796 as above. A freeze of the fourth would leave
+    # 330956800 in the history and a fifth duty of DMAX.
+    below = ((0, True, 0x2000), (3000, True, 0x2000), (1, False, 0x6000), (1, False, 0x2000), (-100, False, 0x2000))
+    expect(excursion((0x0800, 0x2000, 20196, 0x2000, 7796), steps=below) == 0,
+           "pinning survives a run output below DMAX")
+    expect(excursion((0x0800, 0x2000, 20196, 0x2000, 0x2000), steps=below) == 1,
+           "a freeze after a run output below DMAX is found")
 
     # V known only as 0 or 1 keeps both states. From duty 2000 with A at 3000 and the record set,
     # the first sample (e = 0) holds A with V = 0 and moves it to 3068000 with V = 1. The second
@@ -1466,8 +1905,8 @@ def test_rescale_states():
     other.learned = True
     expect(other.key() != rail.key() and other.copy().learned, "the record is part of the key")
     other = rail.copy()
-    other.clamp = True
-    expect(other.key() != rail.key() and other.copy().clamp, "the soft-start choice is part of the key")
+    other.pinning = True
+    expect(other.key() != rail.key() and other.copy().pinning, "the pinning state is part of the key")
 
 
 def test_normalization():
@@ -1486,7 +1925,7 @@ def test_normalization():
 def main():
     test_arithmetic()
     test_first_output()
-    test_clamps_and_boost()
+    test_ramp_down_and_boost()
     test_preset()
     test_replay()
     test_hold()
@@ -1494,6 +1933,8 @@ def main():
     test_phase_rule()
     test_skipped_periods()
     test_skips_after_shed()
+    test_light_load_count()
+    test_light_load_periods()
     test_valley_flags()
     test_trace_ends()
     test_droop_timing()
@@ -1502,7 +1943,7 @@ def main():
     test_gain_change()
     test_output_error()
     test_freeze()
-    test_soft_start_and_crossed()
+    test_pinning()
     test_traced_duty()
     test_average()
     test_level()

@@ -180,24 +180,27 @@ def expected_outputs(plan):
     setting_cycle = -100
     fresh = True
     first = None
-    history = {"held": False, "recorded": False, "restarted": False}
+    history = {"held": False, "recorded": False, "restarted": False, "ended": False, "dipped": False,
+               "crossed": False, "turned": False}
 
     def compute(sample):
         nonlocal since_start, last_limits
         cfg = sample["cfg"]
         if sample["preset"] is not None:
             history["restarted"] = history["recorded"]
-            comp.preset(sample["preset"], sample["first"]["clamp"])
+            comp.preset(sample["preset"])
             since_start = 0
             last_limits = None
             history["held"] = False
             history["recorded"] = False
-        before = (comp.average, comp.learned)
+            for flag in ("ended", "dipped", "crossed", "turned"):
+                history[flag] = False
+        before = (comp.average, comp.learned, comp.pinning)
         result = comp.step(sample["error"], banks[sample["bank"]], cfg, sample["count"], sample["soft_start"],
                            sample["setpoint"], sample["vin_gain"], sample["valley"])
         count_cases(seen, result, sample, since_start, last_limits, before, comp, history)
         since_start += 1
-        last_limits = (cfg.dmin, cfg.dmax, cfg.vtarget)
+        last_limits = (cfg.dmin, cfg.dmax, sample["vtarget"])
         outputs.append((sample["cycle"], result.duty, result.ontime, trace_cycle(plan.rail, sample["start"])))
         return result.duty
 
@@ -301,8 +304,7 @@ def expected_outputs(plan):
             if fresh:
                 preset = preset_of(values[0], vin_gain, cfg["dmin"], cfg["dmax"])
                 legal = VIN_GAIN_MIN <= vin_gain <= VIN_GAIN_MAX
-                first = {"value": values[0], "vtarget": cfg["vtarget"], "preset_on": legal,
-                         "clamp": not legal and values[0] > cfg["vtarget"]}
+                first = {"value": values[0], "vtarget": cfg["vtarget"], "preset_on": legal}
                 fresh = False
             held_sample = queue[-1] if queue and queue[-1]["held"] and not queue[-1]["replaced"] else None
             if held_sample and cycle < held_sample["start"]:
@@ -325,8 +327,9 @@ def expected_outputs(plan):
                       "bank": next_bank, "count": plan.drive_at(cycle), "preset": preset,
                       "soft_start": state == RAIL_SOFT_START, "setpoint": target - used_droop, "target": target,
                       "vin_gain": vin_gain, "vin_gain_moved": False, "valley": used_valley, "first": first,
+                      "vtarget": cfg["vtarget"],
                       "cfg": CompConfig(cfg["dmin"], cfg["dmax"], cfg["boost_en"], cfg["thr"], cfg["shift"],
-                                        cfg["period"], cfg["vtarget"])}
+                                        cfg["period"])}
             queue.append(sample)
             next_bank = cfg["bank"]
             if any(abs(start - s) <= 4 for s in swaps):
@@ -346,12 +349,16 @@ RULE_CASES = ("rescale", "rescale on output 1 of a soft start", "rescale on outp
               "rescale about T - D", "rescale about T - D below 0", "rescale about the average",
               "rescale about an average held by V = 0", "rescale with VIN_GAIN moved while held",
               "frozen at DMIN", "frozen at DMAX", "frozen with a rescale", "crossed limits",
-              "soft-start clamp at DMIN", "soft-start clamp at DMAX", "soft-start freeze at DMIN",
-              "soft-start freeze at DMAX", "soft-start freeze in a ramp down with the preset on",
-              "soft-start freeze with the first sample at VTARGET",
-              "soft-start clamp with VTARGET moved above the first sample",
-              "soft-start freeze with VTARGET moved below the first sample",
-              "soft-start clamp with VIN_GAIN made legal", "history below DMIN in soft start",
+              "pinned in soft start", "pinned in run while pinning", "pinned with a rescale",
+              "output below hi while pinning", "pinned in run after an output below hi", "pinning ended by f = 0",
+              "pinning ended by f < 0", "pinning ended in run", "run excursion frozen when not pinning",
+              "run excursion frozen after pinning ended", "crossed limits while pinning",
+              "pinning kept through crossed limits", "pinning started by crossed limits in soft start",
+              "pinning started by crossed limits in run", "pinned in run after crossed limits started pinning",
+              "pinning kept by f = 0 above hi", "pinning kept by f < 0 above hi",
+              "pinned in run after f <= 0 above hi",
+              "soft-start freeze at DMIN", "soft-start freeze in a ramp down with the preset on",
+              "soft-start freeze in a ramp down with the preset off", "history below DMIN in soft start",
               "history above DMAX in soft start", "history below DMIN in run", "history above DMAX in run",
               "limits changed since the output before", "VTARGET changed since the output before",
               "average moved in soft start with V = 0", "average moved in soft start with V = 1",
@@ -388,34 +395,56 @@ def count_cases(seen, result, sample, since_start, last_limits, before, comp, hi
         else:
             seen["rescale about T - D"] += 1
         seen["rescale with VIN_GAIN moved while held"] += sample["vin_gain_moved"]
+    average, learned, pinning = before
     if result.frozen:
         seen["frozen at DMIN" if result.output < low else "frozen at DMAX"] += 1
         seen["frozen with a rescale"] += result.changed
-    outside = not low <= result.output <= high
+        excursion = not soft_start and result.output > high
+        seen["run excursion frozen when not pinning"] += excursion
+        seen["run excursion frozen after pinning ended"] += excursion and history["ended"]
+    if pinning and not result.pinning:
+        seen["pinning ended by f = 0" if result.output_error == 0 else "pinning ended by f < 0"] += 1
+        seen["pinning ended in run"] += not soft_start
+        history["ended"] = True
+    if pinning and not result.pinned and result.pinning and cfg.dmin <= cfg.dmax:
+        if result.output <= high:
+            seen["output below hi while pinning"] += 1
+            history["dipped"] |= not soft_start
+        else:
+            kept = "pinning kept by f = 0 above hi" if result.output_error == 0 else "pinning kept by f < 0 above hi"
+            seen[kept] += 1
+            history["turned"] = True
     if cfg.dmin > cfg.dmax:
         seen["crossed limits"] += 1
-    elif soft_start and first["clamp"] and outside:
-        seen["soft-start clamp at DMIN" if result.output < low else "soft-start clamp at DMAX"] += 1
-        seen["soft-start clamp with VTARGET moved above the first sample"] += cfg.vtarget >= first["value"]
-        seen["soft-start clamp with VIN_GAIN made legal"] += VIN_GAIN_MIN <= sample["vin_gain"] <= VIN_GAIN_MAX
+        seen["crossed limits while pinning"] += pinning
+        seen["pinning kept through crossed limits"] += pinning and result.pinning
+        if not pinning and result.pinning:
+            seen["pinning started by crossed limits in soft start" if soft_start else
+                 "pinning started by crossed limits in run"] += 1
+            history["crossed"] = True
+    elif result.pinned:
+        seen["pinned in soft start" if soft_start else "pinned in run while pinning"] += 1
+        seen["pinned with a rescale"] += result.changed
+        seen["pinned in run after an output below hi"] += not soft_start and history["dipped"]
+        seen["pinned in run after crossed limits started pinning"] += not soft_start and history["crossed"]
+        seen["pinned in run after f <= 0 above hi"] += not soft_start and history["turned"]
     elif soft_start and result.frozen:
-        seen["soft-start freeze at DMIN" if result.output < low else "soft-start freeze at DMAX"] += 1
-        seen["soft-start freeze in a ramp down with the preset on"] += \
-            first["preset_on"] and first["value"] > first["vtarget"]
-        seen["soft-start freeze with the first sample at VTARGET"] += first["value"] == first["vtarget"]
-        seen["soft-start freeze with VTARGET moved below the first sample"] += \
-            not first["preset_on"] and first["value"] <= first["vtarget"] and cfg.vtarget < first["value"]
+        seen["soft-start freeze at DMIN"] += 1
+        ramp_down = first["value"] > first["vtarget"]
+        seen["soft-start freeze in a ramp down with the preset on"] += ramp_down and first["preset_on"]
+        seen["soft-start freeze in a ramp down with the preset off"] += ramp_down and not first["preset_on"]
     elif not result.frozen:
         where = "soft start" if soft_start else "run"
         seen[f"history below DMIN in {where}"] += result.history < low
         seen[f"history above DMAX in {where}"] += result.history > high
+    for flag in ("dipped", "crossed", "turned"):
+        history[flag] &= result.pinning
     if last_limits is not None:
         seen["limits changed since the output before"] += last_limits[:2] != (cfg.dmin, cfg.dmax)
-        seen["VTARGET changed since the output before"] += soft_start and last_limits[2] != cfg.vtarget
+        seen["VTARGET changed since the output before"] += soft_start and last_limits[2] != sample["vtarget"]
     seen["e' with a fraction of a code"] += result.normalized % 256 != 0
 
     # Duty average, which only a rescale without a legal VIN_GAIN shows
-    average, learned = before
     moved = comp.average != average
     crossed = cfg.dmin > cfg.dmax
     inside = not crossed and low <= result.output <= high
@@ -548,7 +577,7 @@ def rail_one(bank0, bank1, garbage, release):
     plan.set_cfg(9, period=700, droop=0, dmax=0x4000, boost_en=1, thr=40, shift=6)
     plan.drive_count(9, 3)
 
-    # Rail 1 has its own committed target above its first sample, so its soft start freezes
+    # Rail 1 commits a target of its own above its first sample
     plan.set_vtarget(10, 4095)
     plan.set_state(31, RAIL_SOFT_START)
     for index in range(3):
@@ -768,40 +797,88 @@ def history_rule(plan, cycle):
 # first sample of each soft start has T equal to its code, as T is loaded from it.
 SOFT_START_SCRIPTS = (
     # A rising ramp with the preset on that lags, then overtakes, with T reaching VTARGET and one
-    # above it
+    # above it. It is pinned above DMAX twice, once while DMAX is lowered.
     (11185, 0x0800, 0x2000, 1700, 16, ((2, 1000, 1000), (2, 1050, 1000), (2, 1100, 950), (2, 1150, 1000),
                                        (2, 1200, 1150), (2, 1250, 1400), (2, 1300, 1450), (2, 1350, 1400),
                                        (2, 1400, 1390, ("limits", "between", 0x0800, 0x0900)), (2, 1450, 1447),
                                        (2, 1500, 1500, ("limits", "between", 0x0800, 0x2000)), (2, 1600, 1600),
                                        (2, 1700, 1850), (2, 1700, 1700), (2, 1701, 1850), (2, 1701, 1701),
                                        (2, 1700, 1700))),
-    # A ramp down from a pre-charge with the preset off, which clamps at DMIN, then at a lowered
-    # DMAX under a load step, then T at VTARGET
+    # A ramp down from a pre-charge with the preset off, which freezes at DMIN, then is pinned at a
+    # lowered DMAX under a load step, then T at VTARGET
     (0, 0, 0x4000, 1200, 12, ((4, 1500, 1500), (4, 1460, 1500), (4, 1420, 1470), (4, 1380, 1420),
                               (4, 1340, 1380), (4, 1300, 1330, ("limits", "between", 0, 0x0600)), (4, 1260, 1180),
                               (4, 1220, 1150), (4, 1200, 1230, ("limits", "between", 0, 0x4000)), (4, 1200, 1205),
                               (4, 1200, 1200), (4, 1200, 1200), (4, 1200, 1200), (4, 1200, 1200))),
     # The same ramp down with the preset on, above a lowered DMAX with the error pointing back,
-    # then frozen at both limits
+    # then frozen at DMIN and pinned at DMAX
     (11185, 0x0800, 0x2000, 1200, 12, ((4, 1500, 1500), (4, 1460, 1462, ("limits", "between", 0x0800, 0x0C00)),
                                        (4, 1420, 1423), (4, 1380, 1300, ("limits", "between", 0x0800, 0x2000)),
                                        (4, 1340, 1250), (4, 1300, 1330), (4, 1260, 1360), (4, 1220, 1340),
                                        (4, 1200, 1210), (4, 1200, 1200), (4, 1200, 1200), (4, 1200, 1200),
                                        (4, 1200, 1200), (4, 1200, 1200))),
-    # VIN_GAIN taken to 0 in the cycle before the first sample, so it clamps. VTARGET committed
-    # above T during the first update and VIN_GAIN made legal change nothing, nor does Nd.
+    # VIN_GAIN taken to 0 in the cycle before the first sample, so the preset is off and the ramp
+    # down freezes at DMIN. VTARGET committed above T during the first update, VIN_GAIN made legal
+    # and a change of Nd do not move the history rule.
     (11185, 0, 0x4000, 1300, 12, ((3, 1500, 1500, ("feedforward", "before", 0), ("vtarget", "during", 1700)),
                                   (3, 1480, 1560), (3, 1460, 1540), (3, 1440, 1470, ("feedforward", "between", 11185)),
                                   (3, 1420, 1500), (6, 1400, 1480), (6, 1380, 1300), (6, 1360, 1380),
                                   (6, 1340, 1340, ("vtarget", "between", 1300)), (6, 1320, 1330), (6, 1300, 1300),
                                   (6, 1300, 1300), (6, 1300, 1300), (6, 1300, 1300))),
-    # A first sample at VTARGET with the preset off freezes, also once VTARGET is lowered below T,
-    # committed in the cycle before the first sample and again between samples
+    # A first sample at a VTARGET committed in the cycle before it, with the preset off, and
+    # VTARGET lowered below T between samples. It freezes at DMIN and is pinned above DMAX as any
+    # other soft start.
     (0, 0x0800, 0x2000, 1400, 10, ((2, 1500, 1500, ("vtarget", "before", 1500)), (2, 1500, 1600), (2, 1500, 1580),
                                    (2, 1500, 1560, ("vtarget", "between", 1000)), (2, 1450, 1300),
                                    (2, 1400, 1260), (2, 1300, 1300), (2, 1200, 1250), (2, 1100, 1110),
                                    (2, 1000, 1010, ("vtarget", "between", 1000)), (2, 1000, 1000),
                                    (2, 1000, 1000))),
+    # A start under a DMAX below its preset that lags its ramp by 20 more codes every sample, so
+    # it is pinned from its second output into run, and through a change of Nd there. The ramp
+    # stops, and the filter's answer falls below DMAX while the error stays positive, so the rail
+    # goes on pinning and a load step in run is pinned again. DMAX is then raised, so the next
+    # duty shows y = hi rather than a frozen history, and an error of 0 ends the pinning.
+    (11185, 0, 0x0A00, 1600, 8, ((4, 1000, 1000), (4, 1050, 1030), (4, 1100, 1060), (4, 1150, 1090),
+                                 (4, 1200, 1120), (4, 1250, 1150), (4, 1300, 1180), (4, 1350, 1210),
+                                 (4, 1400, 1240), (6, 1450, 1270), (6, 1450, 1270), (6, 1450, 1150),
+                                 (6, 1450, 1250, ("limits", "between", 0, 0x4000)), (6, 1450, 1300),
+                                 (6, 1450, 1400), (6, 1450, 1450), (6, 1450, 1450), (6, 1450, 1450))),
+    # The same ramp with DMIN raised above DMAX for the last soft-start sample. Crossed limits come
+    # first, so that output is not pinned, but its positive error keeps the rail pinning into run.
+    # A sample above T then ends the pinning with a freeze at DMIN, and a later excursion above
+    # DMAX freezes, which the next duty shows under a raised DMAX.
+    (11185, 0, 0x0A00, 1600, 6, ((4, 1000, 1000), (4, 1050, 1030), (4, 1100, 1060), (4, 1150, 1090),
+                                 (4, 1200, 1120), (4, 1250, 1150, ("limits", "between", 0x0B00, 0x0A00)),
+                                 (4, 1300, 1180, ("limits", "between", 0, 0x0A00)), (4, 1350, 1210),
+                                 (4, 1350, 1370), (4, 1350, 1000), (4, 1350, 1000),
+                                 (4, 1350, 900, ("limits", "between", 0, 0x4000)), (4, 1350, 1350),
+                                 (4, 1350, 1350))),
+    # A soft start inside the limits whose last soft-start sample, 10 codes low, has DMIN raised
+    # above DMAX. Its positive error starts pinning, so the first run output above DMAX is pinned,
+    # which the next duty shows under a raised DMAX. Samples at the target then end the pinning.
+    (11185, 0, 0x0D00, 1200, 3, ((4, 1200, 1200), (4, 1200, 1200),
+                                 (4, 1200, 1190, ("limits", "between", 0x0E00, 0x0D00)),
+                                 (4, 1200, 1188, ("limits", "between", 0, 0x0D00)),
+                                 (4, 1200, 1197, ("limits", "between", 0, 0x4000)), (4, 1200, 1200),
+                                 (4, 1200, 1200), (4, 1200, 1200))),
+    # The same crossed limits on a run sample of a rail that is not pinning
+    (11185, 0, 0x0D00, 1200, 2, ((4, 1200, 1200), (4, 1200, 1200), (4, 1200, 1200), (4, 1200, 1200),
+                                 (4, 1200, 1190, ("limits", "between", 0x0E00, 0x0D00)),
+                                 (4, 1200, 1188, ("limits", "between", 0, 0x0D00)),
+                                 (4, 1200, 1197, ("limits", "between", 0, 0x4000)), (4, 1200, 1200),
+                                 (4, 1200, 1200), (4, 1200, 1200))),
+    # A start pinned under a lag of 3 codes into run. DMAX is lowered by 0x100 for a sample read at
+    # the target, whose output still lies above it, so the rail goes on pinning and the next output
+    # is pinned. A raised DMAX shows it in the duty after.
+    (11185, 0, 0x0A00, 1600, 2, ((4, 1000, 1000), (4, 1050, 1047), (4, 1100, 1097),
+                                 (4, 1150, 1150, ("limits", "between", 0, 0x0900)), (4, 1200, 1190),
+                                 (4, 1250, 1247, ("limits", "between", 0, 0x4000)), (4, 1250, 1250),
+                                 (4, 1250, 1250))),
+    # The same with DMAX lowered by 0x200 and a sample 2 codes past the target
+    (11185, 0, 0x0A00, 1600, 2, ((4, 1000, 1000), (4, 1050, 1047), (4, 1100, 1097),
+                                 (4, 1150, 1152, ("limits", "between", 0, 0x0800)), (4, 1200, 1190),
+                                 (4, 1250, 1247, ("limits", "between", 0, 0x4000)), (4, 1250, 1250),
+                                 (4, 1250, 1250))),
 )
 
 
