@@ -36,6 +36,7 @@ module nvr_ctrl_rail
     output logic         [VCODE_W-1:0] o_target,
     output logic                       o_slew_done,
     output logic                       o_soft_rising,
+    output logic                       o_descending,
     output logic                       o_fault_clear,
     output logic                       o_on,
     output logic                       o_swap_pending,
@@ -532,6 +533,41 @@ module nvr_ctrl_rail
     end
   end
 
+  // Descent from a pre-charge above the target. The first sample of a soft start decides it in
+  // its hand-over cycle against the VTARGET of that cycle, and a later sample at or below VTARGET
+  // ends it, in run as well.
+  logic accepting;
+  logic sample_taken;
+  logic sample_above;
+  logic descending_r;
+  logic descending_nxt;
+
+  assign accepting = running && (i_prot_state == PROT_NORMAL);
+  assign sample_taken = i_vsample_valid && accepting;
+  assign sample_above = (i_vsample > goal);
+
+  always_comb begin
+    descending_nxt = descending_r;
+    if (load) begin
+      descending_nxt = sample_above;
+    end else if (sample_taken && !sample_above) begin
+      descending_nxt = 1'b0;
+    end
+    // A rail that stops accepting samples leaves soft start and run at the next edge, so the
+    // next state alone clears the level in every cycle without acceptance
+    if (!running_nxt) begin
+      descending_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      descending_r <= 1'b0;
+    end else begin
+      descending_r <= descending_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slew_r <= '0;
@@ -556,6 +592,7 @@ module nvr_ctrl_rail
   assign preset_on = (preset_gain(active_r.vin_gain) != '0);
   assign o_soft_rising = (state_r == RAIL_SOFT_START) && ((waiting_r && !load) || target_below)
       && !released_r && !preset_on;
+  assign o_descending = descending_r;
 
   // Telemetry averages
   // The voltage average is never negative, so its sign bit goes unread
@@ -773,6 +810,37 @@ module nvr_ctrl_rail
   ) && (active_r.bank_select != $past(
       active_r.bank_select
   )) |-> !swap_done);
+
+  // Descending only in soft start and run, and low after any cycle without accepted samples
+  a_descending_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) descending_r |-> running);
+
+  a_descending_accepting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !accepting |=> !descending_r);
+
+  // Rises only from the first sample of a soft start
+  a_descending_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n && !descending_r
+  ) && descending_r |-> $past(
+      load && sample_above && (state_r == RAIL_SOFT_START)
+  ));
+
+  // A descent keeps the target at or above VTARGET, so the rail is not rising with it unless a
+  // commit has moved VTARGET since the first sample
+  logic goal_moved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      goal_moved_r <= 1'b0;
+    end else begin
+      goal_moved_r <= (goal_moved_r && !load) || (goal_nxt != goal);
+    end
+  end
+
+  a_descending_not_rising :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load && sample_above) || (descending_r && !goal_moved_r) |-> !o_soft_rising);
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module nvr_dpwm
     input rail_state_e [ NUM_RAILS-1:0] i_rail_state,
     input prot_state_e [ NUM_RAILS-1:0] i_prot_state,
     input logic        [ NUM_RAILS-1:0] i_soft_rising,
+    input logic        [ NUM_RAILS-1:0] i_descending,
     input logic        [NUM_PHASES-1:0] i_phase_rail,
 
     // Commands
@@ -112,7 +113,9 @@ module nvr_dpwm
       assign rail_sel = 1'b0;
     end
 
-    nvr_dpwm_phase u_phase (
+    nvr_dpwm_phase #(
+        .PHASE_INDEX(phase)
+    ) u_phase (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_period          (i_rail_cfg[rail_sel].period),
@@ -124,6 +127,7 @@ module nvr_dpwm
         .i_rail_state      (i_rail_state[rail_sel]),
         .i_prot_state      (i_prot_state[rail_sel]),
         .i_soft_rising     (i_soft_rising[rail_sel]),
+        .i_descending      (i_descending[rail_sel]),
         .i_counting_nxt    (counting_nxt[rail_sel]),
         .i_master_count    (master_count[rail_sel]),
         .i_master_count_nxt(master_count_nxt[rail_sel]),

@@ -2,11 +2,15 @@
 // by at most P/4 until it starts when the master counter equals its offset. Edges come from
 // comparing the dithered width with two counters that step by two per cycle, so the compare
 // register holds the width itself. The output stage keeps dead time and minimum on and off times
-// with its own counters, whatever the modulator asks for. A period that starts during a rising
-// soft start never turns the low side on, so a pre-biased output is not pulled down.
+// with its own counters, whatever the modulator asks for. A width between SKIP and MIN_ON pulses at
+// MIN_ON in just enough periods to average the width. A period that starts during a rising soft
+// start never turns the low side on, so a pre-biased output is not pulled down, and a skipped
+// period of a descending rail sinks current through its first half.
 module nvr_dpwm_phase
   import nvr_pkg::*;
-(
+#(
+    parameter int PHASE_INDEX = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -20,6 +24,7 @@ module nvr_dpwm_phase
     input rail_state_e                i_rail_state,
     input prot_state_e                i_prot_state,
     input logic                       i_soft_rising,
+    input logic                       i_descending,
     input logic                       i_counting_nxt,
     input logic        [PERIOD_W-1:0] i_master_count,
     input logic        [PERIOD_W-1:0] i_master_count_nxt,
@@ -125,6 +130,20 @@ module nvr_dpwm_phase
   logic                          skip_follow;
   logic                          new_period_r;
 
+  // Light-load count
+  logic                          decide_again;
+  logic                          redecide;
+  logic                          light_decide;
+  logic                          light_band;
+  logic                          light_pulse;
+  logic        [   TIMING_W-1:0] light_start;
+  logic        [   TIMING_W-1:0] light_operand;
+  logic        [   TIMING_W-1:0] light_next;
+  logic        [   TIMING_W-1:0] light_count_r;
+  logic        [   TIMING_W-1:0] light_count_nxt;
+  logic        [   TIMING_W-1:0] light_base_r;
+  logic        [   TIMING_W-1:0] light_base_nxt;
+
   // Edge state
   logic                          period_drive_r;
   logic                          period_drive_nxt;
@@ -144,6 +163,9 @@ module nvr_dpwm_phase
   logic                          pulsed_nxt;
   logic                          soft_period_r;
   logic                          soft_now;
+  logic                          sink_low_r;
+  logic                          sink_low_now;
+  logic                          sink_window;
   logic                          shed_finished_r;
   logic                          shed_finished_nxt;
   logic        [  ELAPSED_W-1:0] elapsed_r;
@@ -189,6 +211,12 @@ module nvr_dpwm_phase
 
   // Soft start mode, taken with the rail state at the period start
   assign soft_now = start_now ? i_soft_rising : soft_period_r;
+
+  // Sink mode, taken in the same cycle as the soft start mode. Only a skipped period of a driving
+  // phase sinks, and a phase that starts running sinks from its first count, a cycle before its
+  // drive condition is up.
+  assign sink_low_now = start_now ? (i_descending && !i_soft_rising && skip_now && rail_drives &&
+                                     member && !isolate) : sink_low_r;
 
   // A shed period drives nothing in its last count, so a phase taken back in that cycle never
   // releases a rise that the end of the shed would cut at once
@@ -349,16 +377,75 @@ module nvr_dpwm_phase
       width_nxt = width_dithered[PERIOD_W-1:0];
     end
     zero_width = (width_dithered == '0) && (i_min_on == '0);
-    skip_now   = (width_dithered < WIDTH_W'(i_skip_threshold)) || (limit_sel == '0) || zero_width;
+    skip_now = (width_dithered < WIDTH_W'(i_skip_threshold)) || (limit_sel == '0) || zero_width ||
+               (light_band && !light_pulse);
+  end
+
+  // Light-load decision. In the band the integer part is below MIN_ON, so its low TIMING_W bits
+  // are all of it, and the dither bit enters as a carry to keep the decision as shallow as the
+  // width limits.
+  localparam int LIGHT_W = TIMING_W + 2;
+
+  logic        [TIMING_W-1:0] light_width;
+  logic signed [ LIGHT_W-1:0] light_excess;
+  logic signed [ LIGHT_W-1:0] light_surplus;
+
+  always_comb begin
+    light_width = ontime_r[DITHER_W+:TIMING_W];
+    light_band = (width_dithered >= WIDTH_W'(i_skip_threshold)) &&
+                 (width_dithered < WIDTH_W'(i_min_on));
+    light_excess = $signed({2'b0, light_operand}) + $signed({2'b0, light_width}) +
+        LIGHT_W'(dither_add) - $signed({2'b0, i_min_on});
+    light_surplus = light_excess - $signed({2'b0, i_min_on});
+    light_pulse = light_excess >= 0;
+
+    // Without a pulse the sum stays below MIN_ON, so it fits the count
+    light_next = light_operand + light_width + TIMING_W'(dither_add);
+
+    // Held below a lowered MIN_ON, so a setting change cannot release a run of pulses
+    if (light_surplus >= 0) begin
+      light_next = i_min_on - 1'b1;
+    end else if (light_pulse) begin
+      light_next = light_excess[TIMING_W-1:0];
+    end
   end
 
   // The skip decision holds from the period start, so a duty that rises in a skipped period
   // waits for the next one. A period that takes a new P decides again until its new on-time has
   // passed both width stages, and so does a period moved onto a new P until it may arm. A width
-  // of zero still skips at once, because the edge counters would give it one count.
-  assign skip_follow = start_now || !running_r || rebase_r || (arm_hold_r != '0) ||
-                       (new_period_r && (elapsed_r < ELAPSED_W'(2)));
+  // of zero still skips at once, because the edge counters would give it one count. A skipped
+  // sink period never decides again, because its low side is already on.
+  assign decide_again = !sink_low_r && (rebase_r || (arm_hold_r != '0) ||
+                        (new_period_r && (elapsed_r < ELAPSED_W'(2))));
+  assign skip_follow = start_now || !running_r || decide_again;
   assign skip_nxt = skip_follow ? skip_now : (skip_r || zero_width);
+
+  // The count moves once per period. A period that decides again starts over from the count it
+  // began with, so only its last decision counts.
+  assign redecide = running_r && !last && decide_again;
+  assign light_decide = start_now || redecide;
+
+  // Start value of the count. Phases that start together would otherwise skip the same periods.
+  localparam int LIGHT_SCALED_W = TIMING_W + DITHER_W;
+  localparam logic [DITHER_W-1:0] LIGHT_STEP = bitrev4(DITHER_W'(PHASE_INDEX));
+
+  assign light_start = TIMING_W'((LIGHT_SCALED_W'(i_min_on) * LIGHT_SCALED_W'(LIGHT_STEP)) >> DITHER_W);
+
+  assign light_operand = redecide ? light_base_r : light_count_r;
+
+  always_comb begin
+    light_base_nxt  = start_now ? light_operand : light_base_r;
+    light_count_nxt = light_count_r;
+    if (light_decide) begin
+      light_count_nxt = light_band ? light_next : light_operand;
+    end
+    // A stopped phase holds the start value, so the multiply stays off the decision path. The
+    // first decision therefore sees the MIN_ON of the cycle before its start cycle.
+    if (!running_nxt) begin
+      light_base_nxt  = '0;
+      light_count_nxt = light_start;
+    end
+  end
 
   // Edge decisions, one cycle ahead of the outputs
   logic signed [POS_W-1:0] width_signed;
@@ -369,9 +456,10 @@ module nvr_dpwm_phase
 
   // A period that began at the boundary is moved onto the new P when the commit arrives in the
   // next few cycles, before anything of its pulse has happened. Arming waits until the new
-  // on-time has passed both width stages.
+  // on-time has passed both width stages. A skipped sink period stays where it is, because its
+  // low side already runs toward the old half period.
   assign rebase_candidate = running_r && at_zero_r && frozen && !rise_done_r && !rebase_r &&
-                            (elapsed_r <= REBASE_WINDOW) && !last;
+                            !sink_low_r && (elapsed_r <= REBASE_WINDOW) && !last;
   assign rebase_apply = rebase_r && !rise_done_r && !start_now && running_nxt;
 
   assign arm = drive && period_drive_r && !rise_done_r && !oc_block_r && !i_oc_cut && !skip_r &&
@@ -434,9 +522,9 @@ module nvr_dpwm_phase
       low_nxt = 1'b0;
     end else if (crowbar) begin
       low_nxt = high_gap_r >= HIGH_GAP_W'(i_dead_time);
-    end else if (drive) begin
-      low_nxt = !high_nxt && !pending_nxt && pulsed_r && !hold_off &&
-                (high_gap_r >= HIGH_GAP_W'(i_dead_time));
+    end else if (drive || start_first) begin
+      low_nxt = !high_nxt && !pending_nxt && (high_gap_r >= HIGH_GAP_W'(i_dead_time)) &&
+                ((drive && pulsed_r && !hold_off) || (sink_low_now && sink_window));
     end
   end
 
@@ -501,6 +589,10 @@ module nvr_dpwm_phase
     end
   end
 
+  // The fall counter reads 2 * (c - h) + 3 at count c, so the next count lies before h while it
+  // reads 1 or less
+  assign sink_window = fall_pos_nxt <= 1;
+
   // Gap and high-time counters
   always_comb begin
     high_gap_nxt = (high_gap_r == HIGH_GAP_MAX) ? HIGH_GAP_MAX : high_gap_r + 1'b1;
@@ -538,7 +630,10 @@ module nvr_dpwm_phase
       pending_count_r <= '0;
       pulsed_r        <= 1'b0;
       soft_period_r   <= 1'b0;
+      sink_low_r      <= 1'b0;
       new_period_r    <= 1'b0;
+      light_count_r   <= '0;
+      light_base_r    <= '0;
       shed_finished_r <= 1'b0;
       elapsed_r       <= '0;
       at_zero_r       <= 1'b0;
@@ -576,7 +671,10 @@ module nvr_dpwm_phase
       pending_count_r <= pending_count_nxt;
       pulsed_r <= pulsed_nxt;
       soft_period_r <= soft_now;
+      sink_low_r <= sink_low_now && running_nxt;
       new_period_r <= start_now ? frozen : new_period_r;
+      light_count_r <= light_count_nxt;
+      light_base_r <= light_base_nxt;
       shed_finished_r <= shed_finished_nxt;
       elapsed_r <= elapsed_nxt;
       at_zero_r <= at_zero_nxt;
@@ -620,6 +718,48 @@ module nvr_dpwm_phase
   logic crowbar_r;
   logic first_pulse_r;
   logic state_enable_r;
+  logic light_decided_r;
+  logic light_period_r;
+  logic light_skip_r;
+  logic sink_level_r;
+  logic sink_mode_r;
+  logic sink_mode;
+  logic early_low;
+  logic early_low_r;
+  logic [PERIOD_W:0] period_count_r;
+  logic [PERIOD_W:0] period_count;
+  logic [PERIOD_W:0] period_half;
+  logic [TIMING_W-1:0] light_model_r;
+  logic [TIMING_W-1:0] light_entry_r;
+  logic [TIMING_W-1:0] light_entry;
+  int light_sum;
+  int light_step;
+
+  // Period mode, count and half length at the outputs, with the mode from the inputs of the
+  // deciding cycle
+  assign sink_mode = start_r ? sink_level_r : sink_mode_r;
+  assign period_count = start_r ? '0 : period_count_r;
+  assign period_half = (period_count + (PERIOD_W + 1)'(remain_r)) >> 1;
+  assign early_low = o_pwm_low && !crowbar_r && !first_pulse_r;
+
+  // Light-load count model. Every decision of a period starts from the count the period began
+  // with, whichever cycle it comes in.
+  assign light_entry = start_now ? light_model_r : light_entry_r;
+
+  always_comb begin
+    light_sum  = int'(light_entry) + int'(width_dithered);
+    light_step = int'(light_entry);
+    if ((width_dithered >= WIDTH_W'(i_skip_threshold)) &&
+        (width_dithered < WIDTH_W'(i_min_on))) begin
+      light_step = light_sum;
+      if (light_sum >= int'(i_min_on)) begin
+        light_step = light_sum - int'(i_min_on);
+        if (light_step > int'(i_min_on) - 1) begin
+          light_step = int'(i_min_on) - 1;
+        end
+      end
+    end
+  end
 
   // Reference lengths for the timing checks, counted from the outputs
   always_ff @(posedge i_clk) begin
@@ -634,6 +774,15 @@ module nvr_dpwm_phase
       crowbar_r        <= 1'b0;
       first_pulse_r    <= 1'b0;
       state_enable_r   <= 1'b0;
+      light_decided_r  <= 1'b0;
+      light_period_r   <= 1'b0;
+      light_skip_r     <= 1'b0;
+      sink_level_r     <= 1'b0;
+      sink_mode_r      <= 1'b0;
+      early_low_r      <= 1'b0;
+      period_count_r   <= '0;
+      light_model_r    <= '0;
+      light_entry_r    <= '0;
     end else begin
       forced_r <= i_oc_cut || !drive || !enable_nxt;
       pulse_length_r <= high_r ? ((&pulse_length_r) ? pulse_length_r : pulse_length_r + 1'b1) : '0;
@@ -647,6 +796,24 @@ module nvr_dpwm_phase
       first_pulse_r <= o_stage_en && (first_pulse_r || o_pwm_high);
       state_enable_r <= (i_rail_state != RAIL_OFF) && ((i_phase_state == PHASE_WAKE) ||
           (i_phase_state == PHASE_ACTIVE) || (i_phase_state == PHASE_SHED));
+      light_decided_r <= light_decide && light_band && running_nxt;
+      if (!running_nxt) begin
+        light_period_r <= 1'b0;
+        light_skip_r   <= 1'b0;
+      end else if (light_decide) begin
+        light_period_r <= light_band;
+        light_skip_r   <= light_band && !light_pulse;
+      end
+      sink_level_r <= i_descending && !i_soft_rising;
+      sink_mode_r <= sink_mode;
+      early_low_r <= early_low || (early_low_r && !start_r);
+      period_count_r <= (&period_count) ? period_count : period_count + 1'b1;
+      if (!running_nxt) begin
+        light_model_r <= light_start;
+      end else if (light_decide) begin
+        light_model_r <= TIMING_W'(light_step);
+      end
+      light_entry_r <= light_entry;
     end
   end
 
@@ -711,15 +878,40 @@ module nvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     soft_now && (i_prot_state != PROT_CROWBAR) |=> !o_pwm_low);
 
-  // No low side before the first pulse after the enable rises, the crowbar excepted
+  // No low side before the first pulse after the enable rises, except in the crowbar and in the
+  // first half of a sink period, and such a sink period has no pulse
   a_low_after_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pwm_low && !crowbar_r |-> first_pulse_r);
+      early_low |-> running_r && sink_mode && (period_count < period_half));
+  a_sink_no_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_low_r && !start_r |-> !(o_pwm_high && (pulse_length_r == '0)));
 
   // The crowbar never raises an enable
   a_crowbar_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_prot_state == PROT_CROWBAR && !o_stage_en |-> !enable_nxt);
+
+  // Light-load count below the MIN_ON it was decided with
+  a_light_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      light_decided_r |-> light_count_r < min_on_r);
+
+  // One light-load step per period
+  a_light_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) light_count_r == light_model_r);
+
+  // A light-load period has no pulse, or one of at least MIN_ON unless forced
+  a_light_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      light_skip_r && !rise_done_r && !start_now |-> !(high_nxt && !high_r));
+  a_light_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
+      o_pwm_high
+  ) && light_period_r && !light_skip_r &&
+      !forced_r |-> pulse_length_r >= (HIGH_TIME_W + 1)'(min_on_r));
 
   // Shed completion stops the phase, and only the crowbar drives it low
   a_shed_done_off :

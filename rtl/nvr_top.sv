@@ -54,6 +54,7 @@ module nvr_top
   logic         [ NUM_RAILS-1:0][   VCODE_W-1:0] target;
   logic         [ NUM_RAILS-1:0]                 slew_done;
   logic         [ NUM_RAILS-1:0]                 soft_rising;
+  logic         [ NUM_RAILS-1:0]                 descending;
   logic         [NUM_PHASES-1:0]                 iso_clear;
   logic         [ NUM_RAILS-1:0]                 fault_clear;
   logic                                          log_pop;
@@ -159,6 +160,7 @@ module nvr_top
       .o_target            (target),
       .o_slew_done         (slew_done),
       .o_soft_rising       (soft_rising),
+      .o_descending        (descending),
       .o_iso_clear         (iso_clear),
       .o_fault_clear       (fault_clear),
       .o_log_pop           (log_pop),
@@ -332,6 +334,7 @@ module nvr_top
       .i_rail_state    (rail_state),
       .i_prot_state    (prot_state),
       .i_soft_rising   (soft_rising),
+      .i_descending    (descending),
       .i_phase_rail    (phase_rail),
       .i_ontime        (ontime),
       .i_share_trim    (share_trim),

@@ -64,6 +64,7 @@ module nvr_ctrl_formal
   logic         [ NUM_RAILS-1:0][VCODE_W-1:0] target;
   logic         [ NUM_RAILS-1:0]              slew_done;
   logic         [ NUM_RAILS-1:0]              soft_rising;
+  logic         [ NUM_RAILS-1:0]              descending;
   logic         [NUM_PHASES-1:0]              iso_clear;
   logic         [ NUM_RAILS-1:0]              fault_clear;
   logic                                       log_pop;
@@ -98,6 +99,7 @@ module nvr_ctrl_formal
       .o_target            (target),
       .o_slew_done         (slew_done),
       .o_soft_rising       (soft_rising),
+      .o_descending        (descending),
       .o_iso_clear         (iso_clear),
       .o_fault_clear       (fault_clear),
       .o_log_pop           (log_pop),
@@ -262,6 +264,38 @@ module nvr_ctrl_formal
   p_slew_done_exact :
   assert property (@(posedge i_clk) !live_r || (slew_done[0] == (slew_base == goal)));
 
+  // Descending level from the ports. The first sample of a soft start sets it when it lies above
+  // the active VTARGET, a later accepted sample at or below VTARGET clears it, and so does every
+  // cycle without accepted samples. The register shows the level of the cycle before, and it is
+  // low while the rail is off or in fault.
+  logic accepting;
+  logic descending_q;
+  logic descending_ref;
+
+  assign accepting = ((rail_state[0] == RAIL_SOFT_START) || (rail_state[0] == RAIL_RUN))
+      && (i_prot_state[0] == PROT_NORMAL);
+  assign descending_ref = descending_q
+      && ((rail_state[0] == RAIL_SOFT_START) || (rail_state[0] == RAIL_RUN));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !accepting) begin
+      descending_q <= 1'b0;
+    end else if (wait_ref && taken) begin
+      descending_q <= (i_vsample[0] > rail_cfg[0].vtarget);
+    end else if (i_vsample_valid[0] && (i_vsample[0] <= rail_cfg[0].vtarget)) begin
+      descending_q <= 1'b0;
+    end
+  end
+
+  p_descending :
+  assert property (@(posedge i_clk) !live_r || (descending[0] == descending_ref));
+
+  logic descending_prev;
+
+  always_ff @(posedge i_clk) begin
+    descending_prev <= descending[0];
+  end
+
   // Reachability of the cases above
   c_commit_running :
   cover property (@(posedge i_clk)
@@ -281,6 +315,13 @@ module nvr_ctrl_formal
 
   c_handover_done :
   cover property (@(posedge i_clk) live_r && wait_ref && taken && slew_done[0] && (i_vsample[0] != '0));
+
+  c_descending_into_run :
+  cover property (@(posedge i_clk) live_r && descending[0] && (rail_state[0] == RAIL_RUN));
+
+  c_descent_ends_by_sample :
+  cover property (@(posedge i_clk)
+      live_r && descending_prev && !descending[0] && (rail_state[0] == RAIL_RUN));
 
   c_refused_while_pending :
   cover property (@(posedge i_clk) live_r && pending_q && pready && pslverr);

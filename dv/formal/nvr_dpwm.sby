@@ -1,20 +1,26 @@
-# Shoot-through, dead time, minimum on and off times, isolation and the first pulse at one rail
-# and two phases, periods up to 63 counts and limits up to 15, one property per task (unbounded, PDR)
+# Shoot-through, dead time, minimum on and off times, isolation, and the first pulse with the
+# sink period exception, at one rail and two phases, periods up to 63 counts and limits up to 15,
+# one property per task (unbounded, PDR, except sink_half, bounded at depth 40)
 [tasks]
-no_overlap
-enable
-dead_rise
-dead_fall
-min_on
-min_off
-isolated_off
-first_pulse
+no_overlap proof
+enable proof
+dead_rise proof
+dead_fall proof
+min_on proof
+min_off proof
+isolated_off proof
+first_pulse proof
+sink_pulse proof
+sink_half
 
 [options]
-mode prove
+proof: mode prove
+sink_half: mode bmc
+sink_half: depth 40
 
 [engines]
-abc pdr
+proof: abc pdr
+sink_half: smtbmc bitwuzla
 
 [script]
 no_overlap: read_slang -DSYNTHESIS -GCHECK="no_overlap" --top nvr_dpwm_formal nvr_pkg.sv nvr_dpwm_geometry.sv nvr_dpwm_timebase.sv nvr_dpwm_phase.sv nvr_dpwm.sv nvr_dpwm_formal.sv
@@ -25,6 +31,8 @@ min_on: read_slang -DSYNTHESIS -GCHECK="min_on" --top nvr_dpwm_formal nvr_pkg.sv
 min_off: read_slang -DSYNTHESIS -GCHECK="min_off" --top nvr_dpwm_formal nvr_pkg.sv nvr_dpwm_geometry.sv nvr_dpwm_timebase.sv nvr_dpwm_phase.sv nvr_dpwm.sv nvr_dpwm_formal.sv
 isolated_off: read_slang -DSYNTHESIS -GCHECK="isolated_off" --top nvr_dpwm_formal nvr_pkg.sv nvr_dpwm_geometry.sv nvr_dpwm_timebase.sv nvr_dpwm_phase.sv nvr_dpwm.sv nvr_dpwm_formal.sv
 first_pulse: read_slang -DSYNTHESIS -GCHECK="first_pulse" --top nvr_dpwm_formal nvr_pkg.sv nvr_dpwm_geometry.sv nvr_dpwm_timebase.sv nvr_dpwm_phase.sv nvr_dpwm.sv nvr_dpwm_formal.sv
+sink_pulse: read_slang -DSYNTHESIS -GCHECK="sink_pulse" --top nvr_dpwm_formal nvr_pkg.sv nvr_dpwm_geometry.sv nvr_dpwm_timebase.sv nvr_dpwm_phase.sv nvr_dpwm.sv nvr_dpwm_formal.sv
+sink_half: read_slang -DSYNTHESIS -GCHECK="sink_half" --top nvr_dpwm_formal nvr_pkg.sv nvr_dpwm_geometry.sv nvr_dpwm_timebase.sv nvr_dpwm_phase.sv nvr_dpwm.sv nvr_dpwm_formal.sv
 prep -top nvr_dpwm_formal
 
 [files]

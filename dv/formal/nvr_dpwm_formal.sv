@@ -19,6 +19,7 @@ module nvr_dpwm_formal
     input rail_state_e  [ NUM_RAILS-1:0]               i_rail_state,
     input prot_state_e  [ NUM_RAILS-1:0]               i_prot_state,
     input logic         [ NUM_RAILS-1:0]               i_soft_rising,
+    input logic         [ NUM_RAILS-1:0]               i_descending,
     input logic         [NUM_PHASES-1:0]               i_phase_rail,
     input logic         [ NUM_RAILS-1:0][ONTIME_W-1:0] i_ontime,
     input logic signed  [NUM_PHASES-1:0][  TRIM_W-1:0] i_share_trim,
@@ -36,15 +37,15 @@ module nvr_dpwm_formal
   logic [ NUM_RAILS-1:0]               boundary;
   logic [ NUM_RAILS-1:0][PERIOD_W-1:0] master_count;
   logic [ NUM_RAILS-1:0]               period_settled;
-  logic [NUM_PHASES-1:0]               phase_start;
   logic [NUM_PHASES-1:0]               phase_skipped;
   logic [NUM_PHASES-1:0]               phase_rise;
   logic [NUM_PHASES-1:0]               phase_fall;
   logic [NUM_PHASES-1:0]               phase_high;
   logic [NUM_PHASES-1:0]               phase_blank;
-  logic [NUM_PHASES-1:0]               phase_running;
   logic [NUM_PHASES-1:0]               shed_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PHASES-1:0]               phase_start;
+  logic [NUM_PHASES-1:0]               phase_running;
   logic [NUM_PHASES-1:0]               pwm_high;
   logic [NUM_PHASES-1:0]               pwm_low;
   logic [NUM_PHASES-1:0]               stage_en;
@@ -60,6 +61,7 @@ module nvr_dpwm_formal
       .i_rail_state    (i_rail_state),
       .i_prot_state    (i_prot_state),
       .i_soft_rising   (i_soft_rising),
+      .i_descending    (i_descending),
       .i_phase_rail    (i_phase_rail),
       .i_ontime        (i_ontime),
       .i_share_trim    (i_share_trim),
@@ -118,6 +120,7 @@ module nvr_dpwm_formal
   logic [  DEAD_W-1:0] dead_r;
   logic                crowbar_r;
   logic                reset_done_r;
+  logic                sink_level_r;
 
   always_ff @(posedge i_clk) begin
     min_on_r     <= i_rail_cfg[0].min_on;
@@ -125,6 +128,7 @@ module nvr_dpwm_formal
     dead_r       <= i_rail_cfg[0].dead_time;
     crowbar_r    <= i_rst_n && (i_prot_state[0] == PROT_CROWBAR);
     reset_done_r <= i_rst_n;
+    sink_level_r <= i_descending[0] && !i_soft_rising[0];
   end
 
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_phase
@@ -212,11 +216,57 @@ module nvr_dpwm_formal
                        !stage_en[phase]);
     end
 
-    // No low side after the enable rises until the first pulse, the crowbar excepted
-    if (CHECK == "all" || CHECK == "first_pulse") begin : g_first_pulse
-      a_first_pulse :
-      assert property (@(posedge i_clk) !checking_r || !pwm_low[phase] || crowbar_r ||
-                       first_pulse_r);
+    // No low side after the enable rises until the first pulse, except in the crowbar and in the
+    // first half of a sink period without a pulse. The mode comes from the inputs of the cycle
+    // before the period's first count. The length of a period is known only at its end, so the
+    // latest early low of a period is checked against half of it there, and a period cut short
+    // by a stop is not checked for its half. The counters cover the full period width, because a
+    // phase that starts in the first cycles after reset runs a period of the reset length.
+    if (CHECK == "all" || CHECK == "first_pulse" || CHECK == "sink_pulse" || CHECK == "sink_half")
+    begin : g_first_pulse
+      logic              sink_r;
+      logic              sink;
+      logic              early_low;
+      logic              early_seen_r;
+      logic [PERIOD_W:0] count_r;
+      logic [PERIOD_W:0] count;
+      logic [PERIOD_W:0] early_last_r;
+
+      assign sink = phase_start[phase] ? sink_level_r : sink_r;
+      assign count = phase_start[phase] ? '0 : count_r;
+      assign early_low = pwm_low[phase] && !crowbar_r && !first_pulse_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || !phase_running[phase]) begin
+          sink_r       <= 1'b0;
+          early_seen_r <= 1'b0;
+          count_r      <= '0;
+          early_last_r <= '0;
+        end else begin
+          sink_r       <= sink;
+          early_seen_r <= early_low || (early_seen_r && !phase_start[phase]);
+          count_r      <= (&count) ? count : count + 1'b1;
+          if (early_low) begin
+            early_last_r <= count;
+          end
+        end
+      end
+
+      if (CHECK == "all" || CHECK == "first_pulse") begin : g_mode
+        a_first_pulse :
+        assert property (@(posedge i_clk) !checking_r || !early_low ||
+                         (phase_running[phase] && sink));
+      end
+      if (CHECK == "all" || CHECK == "sink_pulse") begin : g_no_pulse
+        a_sink_no_pulse :
+        assert property (@(posedge i_clk) !checking_r || !early_seen_r || phase_start[phase] ||
+                         !rise);
+      end
+      if (CHECK == "all" || CHECK == "sink_half") begin : g_half
+        a_sink_half :
+        assert property (@(posedge i_clk) !checking_r || !early_seen_r || !phase_start[phase] ||
+                         (early_last_r < (count_r >> 1)));
+      end
     end
 
     // Outputs never drive without the enable

@@ -97,6 +97,12 @@ module nvr_tb_pwm_monitor #(
     return counts_of(duty, i_period_min) - (i_trim_bound >> 4) - 1;
   endfunction
 
+  // A width below SKIP skips, and one from SKIP up to MIN_ON gets a MIN_ON pulse only when the
+  // phase's light-load count has built up, so any period below either bound may have no pulse
+  function automatic int pulse_bound();
+    return i_skip > i_min_on ? i_skip : i_min_on;
+  endfunction
+
   // Latest rise inside a period: the longest half period less half of the narrowest pulse
   function automatic int latest_rise(input logic [15:0] duty);
     int width;
@@ -228,17 +234,18 @@ module nvr_tb_pwm_monitor #(
       end
 
       // Missing pulse: the next period has started and passed its latest rise. Only a period
-      // whose width may be below SKIP can end without a pulse, and then the one after it is due.
+      // whose width may be below SKIP or MIN_ON can end without a pulse, and then the one after it
+      // is due.
       if (anchored && !(i_high && !high_q) && cycle > next_latest + latest_rise(duty_lowest)) begin
-        if (narrowest(duty_lowest) < i_skip) begin
+        if (narrowest(duty_lowest) < pulse_bound()) begin
           next_earliest += shortest_period();
           next_latest += longest_period();
           duty_lowest = duty_now;
         end else begin
           missing_open = 1'b1;
           missing_cycle = cycle;
-          missing_text = $sformatf("missing pulse: no rise in the period that started by cycle %0d, narrowest pulse %0d, SKIP %0d",
-                                   next_latest, narrowest(duty_lowest), i_skip);
+          missing_text = $sformatf("missing pulse: no rise in the period that started by cycle %0d, narrowest pulse %0d, SKIP %0d, MIN_ON %0d",
+                                   next_latest, narrowest(duty_lowest), i_skip, i_min_on);
           anchored = 1'b0;
           halted = 1'b1;
         end

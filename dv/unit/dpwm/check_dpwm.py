@@ -104,6 +104,9 @@ def main():
     soft = Timeline(0)
     for cycle, _, value in log["R"]:
         soft.add(cycle, value)
+    descending = Timeline(0)
+    for cycle, _, value in log["D"]:
+        descending.add(cycle, value)
     isolation = [Timeline(0) for _ in range(phases)]
     for cycle, phase, value in log["Z"]:
         isolation[phase].add(cycle, value)
@@ -155,9 +158,57 @@ def main():
             before = value
         return result
 
+    def between(cycles, first, last):
+        """Whether a sorted list holds a cycle from first to last, inclusive."""
+        low = bisect.bisect_left(cycles, first)
+        return low < len(cycles) and cycles[low] <= last
+
+    # A phase starts afresh at an enable rise, or when its rail leaves a fault with the enable kept
+    restarts = [[] for _ in range(phases)]
+    for phase in range(phases):
+        before = (0, 0, 0)
+        for cycle, value in zip(outputs[phase].cycles, outputs[phase].values):
+            if value[2] and not before[2]:
+                restarts[phase].append(cycle)
+            before = value
+    rail_before = (RAIL_OFF, PROT_NORMAL)
+    for cycle, _, state, prot in log["Y"]:
+        if rail_before[0] == RAIL_FAULT and state in (RAIL_SOFT_START, RAIL_RUN):
+            for phase in range(phases):
+                restarts[phase].append(cycle)
+        rail_before = (state, prot)
+    for cycles in restarts:
+        cycles.sort()
+
+    def pulsed_before(phase, cycle):
+        """Whether the phase has driven high since it last started afresh."""
+        index = bisect.bisect_right(restarts[phase], cycle) - 1
+        since = restarts[phase][index] if index >= 0 else 0
+        return bool(edges(phase, since, cycle - 1)["high_rise"])
+
+    start_cycles = [[c for c, _ in starts[phase]] for phase in range(phases)]
+
+    def sink_decided(start):
+        """A period is a sink period when its deciding cycle has the rail descending and not rising."""
+        return bool(descending.at(start - 1)) and not soft.at(start - 1)
+
+    def skipped_sink_half(phase, cycle):
+        """Whether the cycle lies before h in a sink period of the phase that has no pulse."""
+        index = bisect.bisect_right(start_cycles[phase], cycle) - 1
+        if index < 0 or index + 1 >= len(start_cycles[phase]):
+            return False
+        start, stop = start_cycles[phase][index], start_cycles[phase][index + 1]
+        return sink_decided(start) and cycle < start + ((stop - start) >> 1) and \
+            not edges(phase, start, stop - 1)["high_rise"]
+
+    rail_offs = [cycle for cycle, _, state, _ in log["Y"] if state == RAIL_OFF]
+
     def master_count(cycle):
+        """Master count from the last boundary, unknown when the rail was off since then."""
         index = bisect.bisect_right(boundaries, cycle) - 1
-        return cycle - boundaries[index] if index >= 0 else None
+        if index < 0 or between(rail_offs, boundaries[index], cycle):
+            return None
+        return cycle - boundaries[index]
 
     def period_of(cycle):
         """P a period starting in this cycle runs with."""
@@ -256,11 +307,11 @@ def main():
                 arrivals = [c for c in all_ontimes if start < c < stop]
                 if any(all(w >= settings["skip"] for w in widths_of({timeline.at(c)})) for c in arrivals):
                     skip_holds[settings["diode"]] += 1
-                if any(start - 2 <= c <= stop for c in commits):
+                if any(start - 2 <= c <= stop for c in commits) or sink_decided(start):
                     continue
                 hold = outputs[phase].changes(start + settings["dead"] + 1, stop - 1)
                 level = outputs[phase].at(start + settings["dead"] + 1)
-                expected_level = (0, 0, 1) if settings["diode"] else (0, 1, 1)
+                expected_level = (0, 0, 1) if settings["diode"] or not pulsed_before(phase, start) else (0, 1, 1)
                 check.ok(level == expected_level and not hold,
                          f"{label}: skipped period holds {level} with changes {hold[:3]}, expected {expected_level}")
                 continue
@@ -280,14 +331,16 @@ def main():
             fraction = x & 15
             choices = {base} | ({base + 1} if fraction else set())
             skip_all = all(w < settings["skip"] for w in choices)
-            skip_none = all(w >= settings["skip"] for w in choices)
+            # Below MIN_ON the light-load count decides, which is checked on its own further down
+            bound = max(settings["skip"], settings["min_on"])
             if not rises:
                 if start_widths is not None:
-                    check.ok(not all(w >= settings["skip"] for w in start_widths),
-                             f"{label}: no pulse, on-time at the period start above SKIP {settings['skip']}")
+                    check.ok(not all(w >= bound for w in start_widths),
+                             f"{label}: no pulse, on-time at the period start not below SKIP {settings['skip']} "
+                             f"or MIN_ON {settings['min_on']}")
                 else:
-                    check.ok(not skip_none, f"{label}: no pulse, on-time {x / 16:.4f} counts is above SKIP "
-                             f"{settings['skip']}")
+                    check.ok(not all(w >= bound for w in choices), f"{label}: no pulse, on-time {x / 16:.4f} "
+                             f"counts is not below SKIP {settings['skip']} or MIN_ON {settings['min_on']}")
                 continue
             if not falls:
                 check.ok(False, f"{label}: rise at {rises[0]} without a fall in the period")
@@ -297,7 +350,22 @@ def main():
             rise = rises[0] - start
             fall = falls[0] - start
             width = fall - rise
-            allowed = sorted({limited(w) for w in choices if w >= settings["skip"]})
+            # A period that started with a pulse keeps it at MIN_ON when the duty drops below SKIP
+            allowed = sorted({limited(w) for w in choices})
+
+            # A commit between the start and the fall acts on the edges still ahead, with the limits
+            # of either setting or the high time raised to a new MIN_ON
+            if any(start < c <= falls[0] for c in commits):
+                later = cfg.at(falls[0])
+                both = set(allowed) | {max(later["min_on"], min(w, length - later["min_off"])) for w in choices}
+                rise_places = sorted({half - (w + 1) // 2 for w in both})
+                fall_places = sorted({half + w // 2 for w in both} | {rise + later["min_on"]})
+                check.ok(rise in rise_places and fall in fall_places, f"{label}: rise at +{rise}, fall at +{fall} "
+                         f"across a commit, expected a rise at +{rise_places} and a fall at +{fall_places}")
+                check.ok(width >= min(settings["min_on"], later["min_on"]), f"{label}: width {width} below MIN_ON "
+                         f"{settings['min_on']} and {later['min_on']} across a commit")
+                pulses_checked[segment(start)] += 1
+                allowed = []
             match = [w for w in allowed if rise == half - (w + 1) // 2 and fall == half + w // 2]
 
             # A rise held back to keep MIN_OFF after a commit, with the fall at its place or the width kept
@@ -307,15 +375,16 @@ def main():
                     held = previous[-1] + settings["min_off"] - start
                     if half - (w + 1) // 2 < held == rise and fall in (half + w // 2, rise + w):
                         match = [w]
-            check.ok(bool(match), f"{label}: rise at +{rise}, fall at +{fall}, width {width}, expected width "
-                     f"{allowed} at +{[half - (w + 1) // 2 for w in allowed]} and +{[half + w // 2 for w in allowed]} "
-                     f"(on-time {x / 16:.4f}, L {length})")
-            check.ok(width >= settings["min_on"], f"{label}: width {width} below MIN_ON")
-            pulses_checked[segment(start)] += 1
-            if fraction and limited(base) != limited(base + 1) and match:
-                dither[phase].append((index, fraction, int(width == limited(base + 1)), start))
-            if limited(base) == base and limited(base + 1) == base + 1:
-                widths[phase].append((index, x, width))
+            if allowed:
+                check.ok(bool(match), f"{label}: rise at +{rise}, fall at +{fall}, width {width}, expected width "
+                         f"{allowed} at +{[half - (w + 1) // 2 for w in allowed]} and +{[half + w // 2 for w in allowed]} "
+                         f"(on-time {x / 16:.4f}, L {length})")
+                check.ok(width >= settings["min_on"], f"{label}: width {width} below MIN_ON")
+                pulses_checked[segment(start)] += 1
+                if fraction and limited(base) != limited(base + 1) and match:
+                    dither[phase].append((index, fraction, int(width == limited(base + 1)), start))
+                if limited(base) == base and limited(base + 1) == base + 1:
+                    widths[phase].append((index, x, width))
 
             # Dead time on both edges and minimum off-time
             dead_rise = cfg.at(rises[0])["dead"]
@@ -423,7 +492,9 @@ def main():
     check.ok(enable_moves > 0, "no state move checked against the stage enable")
 
     # After the enable rises the low side stays off until the first pulse, except in the crowbar
+    # and in the first half of a sink period without a pulse
     first_lows = 0
+    sink_lows = 0
     for phase in range(phases):
         before = (0, 0, 0)
         pulsed = False
@@ -433,14 +504,19 @@ def main():
                 pulsed = False
                 waiting = True
             if value[1] and not before[1] and rail.at(cycle - 1)[1] != PROT_CROWBAR:
-                check.ok(pulsed, f"@{cycle} phase {phase}: low side on before the first pulse since the enable rose")
-                if waiting:
-                    first_lows += 1
-                    waiting = False
+                if not pulsed and skipped_sink_half(phase, cycle):
+                    sink_lows += 1
+                else:
+                    check.ok(pulsed, f"@{cycle} phase {phase}: low side on before the first pulse since the enable rose")
+                    if waiting:
+                        first_lows += 1
+                        waiting = False
             pulsed = pulsed or bool(value[0])
             before = value
     check.ok(first_lows > 0, "no first low side after an enable rise was seen")
-    print(f"enable moves checked: {enable_moves}, first low sides checked: {first_lows}")
+    check.ok(sink_lows > 0, "no low side before a first pulse was seen in a sink period")
+    print(f"enable moves checked: {enable_moves}, first low sides checked: {first_lows}, "
+          f"in sink periods: {sink_lows}")
 
     # A duty that rises in a skipped period has waited for the next period start
     print("skipped periods held against a raised duty: " +
@@ -572,6 +648,250 @@ def main():
                  "normal, level fell in the cycle before", "normal pulsed", "normal after a soft period",
                  "normal before a soft period", "crowbar"):
         check.ok(soft_cases[name] > 0, f"soft start case '{name}' never seen")
+
+    # Light-load count, period by period from each start of a phase. The count starts at
+    # (bitrev4(p) * MIN_ON) >> 4 and the dither index at 0. Where the on-time or a trim changes
+    # near a decision, every value that may have been taken is tried, and the pulse seen keeps the
+    # counts that agree with it.
+    stops = [[] for _ in range(phases)]
+    doubts = []
+    for cycle, phase, state, _ in log["Q"]:
+        if state not in (PHASE_ACTIVE, PHASE_SHED):
+            stops[phase].append(cycle)
+    for cycle, phase, value in log["Z"]:
+        if value:
+            stops[phase].append(cycle)
+    for cycle, _, state, prot in log["Y"]:
+        if state == RAIL_OFF:
+            for phase in range(phases):
+                stops[phase].append(cycle)
+        elif state == RAIL_FAULT or prot != PROT_NORMAL:
+            doubts.append(cycle)
+    for cycles in stops:
+        cycles.sort()
+    rail_ontime = Timeline(0)
+    for cycle, _, value, _ in log["U"]:
+        rail_ontime.add(cycle, value)
+    period_commits = []
+    last_period = None
+    for cycle, _, commit, period, *_ in log["K"]:
+        if commit and last_period is not None and period != last_period:
+            period_commits.append(cycle)
+        last_period = period
+
+    def values_over(timeline, first, last):
+        return {timeline.at(first)} | {value for _, value in timeline.changes(first + 1, last)}
+
+    def decide(count, width, min_on, skip):
+        """Pulse or not, the count after the period, and whether the band and the hold acted."""
+        if width == 0 or width < skip:
+            return False, count, False, False
+        if width >= min_on:
+            return True, count, False, False
+        total = count + width
+        if total >= min_on:
+            return True, min(total - min_on, min_on - 1), True, total - min_on > min_on - 1
+        return False, total, True, False
+
+    steady = ((RAIL_SOFT_START, PROT_NORMAL), (RAIL_RUN, PROT_NORMAL))
+    light = defaultdict(int)
+    band_settings = set()
+    window = 2 * PIPELINE + 1
+    for phase in range(phases):
+        periods = starts[phase]
+        counts = None
+        first_band = False
+        k = 0
+        for index, (start, _) in enumerate(periods):
+            previous = periods[index - 1][0] if index else None
+            # A stop anywhere in the previous period, its first count included, makes this start
+            # fresh. A stop at this start only cuts the period that it begins.
+            if previous is None or between(stops[phase], previous, start - 1):
+                counts = None
+                if rail.at(start - 1) in steady:
+                    initial = (bitrev4(phase) * cfg.at(start - 1)["min_on"]) >> 4
+                    counts = {initial}
+                    first_band = initial != 0
+                    k = 0
+            else:
+                k += 1
+                if between(doubts, previous, start):
+                    counts = None
+            if counts is None or index + 1 >= len(periods):
+                continue
+            stop, skipped = periods[index + 1]
+            if between(stops[phase], start, stop):
+                continue
+            if between(doubts, start - 1, stop) or rail.at(start - 1) not in steady:
+                counts = None
+                continue
+            label = f"phase {phase} period at {start} ({segment(start)})"
+
+            # On-time, trim and settings that the decision may take. A period that takes a new P
+            # decides again in its first counts, and the one that starts at the boundary of the
+            # commit takes only the on-time of the new P.
+            new_period = [c for c in period_commits if previous is not None and previous < c <= start]
+            if new_period:
+                first = start if new_period[-1] == start else start - window
+                last = start + 1 + 2 * PIPELINE
+                settings = [cfg.at(start - 1)] + [value for _, value in cfg.changes(start, last)]
+            else:
+                first, last = start - window, start - 1
+                settings = [cfg.at(start - 1)]
+            commands = {max(0, min(t + s, ONTIME_MAX)) for t in values_over(rail_ontime, first, last)
+                        for s in values_over(trims[phase], first, last)}
+            widths_now = {(x >> 4) + int(bitrev4(k) < (x & 15)) for x in commands}
+
+            pulse = bool(edges(phase, start, stop - 1)["high_rise"])
+            check.ok(bool(skipped) == (not pulse), f"{label}: skipped flag {skipped} with "
+                     f"{'a' if pulse else 'no'} pulse")
+            predicted = set()
+            survivors = set()
+            band = set()
+            held = set()
+            for count in counts:
+                for width in widths_now:
+                    for setting in settings:
+                        result = decide(count, width, setting["min_on"], setting["skip"])
+                        predicted.add(result[0])
+                        if result[0] == pulse:
+                            survivors.add(result[1])
+                            band.add(result[2])
+                            held.add(result[3])
+            if not check.ok(bool(survivors), f"{label}: {'pulse' if pulse else 'no pulse'}, but light-load "
+                            f"count {sorted(counts)[:6]} with widths {sorted(widths_now)} at MIN_ON "
+                            f"{sorted({s['min_on'] for s in settings})}, SKIP {sorted({s['skip'] for s in settings})} "
+                            f"and k {k} gives {'a pulse' if True in predicted else 'none'}"):
+                counts = set(range(256))
+                first_band = False
+                continue
+            exact = len(predicted) == 1
+            if band == {True} and exact:
+                light["band pulse" if pulse else "band skip"] += 1
+                band_settings.add(tuple(sorted((s["min_on"], s["skip"]) for s in settings)))
+                # A start value that gives another decision than a count of 0 would
+                if first_band and len(counts) == 1:
+                    from_zero = {decide(0, width, s["min_on"], s["skip"])[0] for width in widths_now for s in settings}
+                    if from_zero != predicted:
+                        light["start value that decides"] += 1
+                if held == {True}:
+                    light["count held at MIN_ON - 1"] += 1
+                if new_period:
+                    light["new P in the band"] += 1
+                    if new_period[-1] == start:
+                        light["new P at its boundary in the band"] += 1
+            if band == {True}:
+                first_band = False
+            counts = survivors
+    print("light-load decisions: " + ", ".join(f"{name} {count}" for name, count in sorted(light.items())) +
+          f", MIN_ON and SKIP pairs {len(band_settings)}")
+    for name in ("band pulse", "band skip", "start value that decides", "count held at MIN_ON - 1", "new P in the band",
+                 "new P at its boundary in the band"):
+        check.ok(light[name] > 0, f"light-load case '{name}' never decided exactly")
+    check.ok(len(band_settings) >= 3, f"light-load band reached at {len(band_settings)} MIN_ON and SKIP "
+             f"settings, expected at least 3")
+
+    # Sink periods. A period decided with the rail descending and not rising is a sink period. One
+    # without a pulse drives low from its first count (or DEAD after a fall late in the period
+    # before) to h and is off from h, for a phase that has not pulsed yet or with DIODE_EMU set,
+    # and otherwise it holds low. Periods next to a change of the level are checked for their mode.
+    sink_cases = defaultdict(int)
+    if not log["D"]:
+        check.ok(False, "no descending level in the log")
+    for phase in range(phases):
+        periods = starts[phase]
+        for index in range(len(periods) - 1):
+            start, _ = periods[index]
+            stop, _ = periods[index + 1]
+            levels = [descending.at(start - 2), descending.at(start - 1)] + \
+                [value for _, value in descending.changes(start - 1, stop - 1)]
+            if not any(levels):
+                continue
+            if rail.at(start - 1) not in steady or any(value not in steady for _, value in rail.changes(start, stop)):
+                continue
+            if states[phase].at(start - 1)[0] != PHASE_ACTIVE or \
+                    any(value[0] != PHASE_ACTIVE for _, value in states[phase].changes(start, stop)):
+                continue
+            if isolation[phase].at(start) or isolation[phase].changes(start, stop):
+                continue
+            if any(start - 2 <= c <= stop for c in commits) or between(stops[phase], start, stop):
+                continue
+            settings = cfg.at(start - 1)
+            dead = settings["dead"]
+            diode = settings["diode"]
+            label = f"phase {phase} period at {start} ({segment(start)})"
+            found = edges(phase, start, stop - 1)
+            pulsed = pulsed_before(phase, start)
+            half = (stop - start) >> 1
+            shown = [outputs[phase].at(start)] + [value for _, value in outputs[phase].changes(start, stop - 1)]
+            sink = sink_decided(start)
+            if descending.at(start - 2) != descending.at(start - 1):
+                sink_cases[f"level {'rose' if descending.at(start - 1) else 'fell'} in the deciding cycle"] += 1
+            if descending.at(start) != descending.at(start - 1):
+                sink_cases[f"level {'rose' if descending.at(start) else 'fell'} in the first count"] += 1
+
+            if soft.at(start - 1):
+                check.ok(not any(value[1] for value in shown),
+                         f"{label}: low side driven in a soft-start period with the rail also descending")
+                sink_cases["rising and descending"] += 1
+                continue
+            if found["high_rise"]:
+                if sink:
+                    sink_cases["sink pulsed"] += 1
+                continue
+
+            # Normal period without a pulse
+            if not sink:
+                if not pulsed:
+                    check.ok(not any(value[1] for value in shown),
+                             f"{label}: low side in a normal period before the first pulse")
+                    sink_cases["normal skipped before the first pulse"] += 1
+                else:
+                    settle = start + dead + 2
+                    expected = (0, 0, 1) if diode else (0, 1, 1)
+                    level = outputs[phase].at(settle)
+                    moves = outputs[phase].changes(settle + 1, stop - 1)
+                    check.ok(level == expected and not moves, f"{label}: normal skipped period at {level} with "
+                             f"changes {moves[:3]}, expected {expected}")
+                    sink_cases["normal skipped after a pulse"] += 1
+                continue
+
+            # Sink period without a pulse
+            command = max(0, min(rail_ontime.at(start - 1) + trims[phase].at(start - 1), ONTIME_MAX))
+            if command >> 4 < settings["skip"]:
+                sink_cases["sink skipped below SKIP"] += 1
+            elif command >> 4 < settings["min_on"]:
+                sink_cases["sink skipped by the light-load count"] += 1
+            falls = edges(phase, start - (stop - start), start + half - 1)["high_fall"]
+            switch_on = max(start, falls[-1] + dead) if falls else start
+            if switch_on > start:
+                sink_cases["sink skipped after a fall in its first counts"] += 1
+                early = [value for value in [outputs[phase].at(start)] + [v for _, v in
+                         outputs[phase].changes(start + 1, switch_on - 1)] if value[1]]
+                check.ok(not early, f"{label}: low side on before DEAD after the fall at {falls[-1]}")
+            if pulsed and not diode:
+                level = outputs[phase].at(switch_on)
+                moves = outputs[phase].changes(switch_on + 1, stop - 1)
+                check.ok(level == (0, 1, 1) and not moves, f"{label}: sink period without a pulse after a pulse, "
+                         f"{level} at {switch_on} with changes {moves[:3]}, expected low to the period end")
+                sink_cases["sink skipped after a pulse, diode 0"] += 1
+                continue
+            level = outputs[phase].at(switch_on)
+            moves = outputs[phase].changes(switch_on + 1, start + half - 1)
+            check.ok(level == (0, 1, 1) and not moves, f"{label}: sink period without a pulse, {level} at {switch_on} "
+                     f"with changes {moves[:3]} before h at {start + half}, expected low")
+            level = outputs[phase].at(start + half)
+            moves = outputs[phase].changes(start + half + 1, stop - 1)
+            check.ok(level == (0, 0, 1) and not moves, f"{label}: sink period without a pulse, {level} at h "
+                     f"({start + half}) with changes {moves[:3]}, expected off to the period end")
+            sink_cases[f"sink skipped {'after a pulse' if pulsed else 'before the first pulse'}, diode {diode}"] += 1
+    print("sink cases: " + ", ".join(f"{name} {count}" for name, count in sorted(sink_cases.items())))
+    for name in ("sink skipped before the first pulse, diode 0", "sink skipped before the first pulse, diode 1",
+                 "sink skipped after a pulse, diode 0", "sink skipped after a pulse, diode 1", "sink pulsed",
+                 "sink skipped below SKIP", "sink skipped by the light-load count", "rising and descending",
+                 "level rose in the deciding cycle", "level fell in the deciding cycle", "level rose in the first count",
+                 "level fell in the first count", "normal skipped before the first pulse", "normal skipped after a pulse"):
+        check.ok(sink_cases[name] > 0, f"sink case '{name}' never seen")
 
     if not log["O"]:
         check.ok(False, "no output activity in the log")

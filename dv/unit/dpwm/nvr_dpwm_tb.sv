@@ -13,6 +13,7 @@ module nvr_dpwm_tb;
   rail_state_e [NUM_RAILS-1:0] rail_state;
   prot_state_e [NUM_RAILS-1:0] prot_state;
   logic [NUM_RAILS-1:0] soft_rising;
+  logic [NUM_RAILS-1:0] descending;
   logic [NUM_PHASES-1:0] phase_rail;
   logic [NUM_RAILS-1:0][ONTIME_W-1:0] ontime;
   logic signed [NUM_PHASES-1:0][TRIM_W-1:0] share_trim;
@@ -47,6 +48,7 @@ module nvr_dpwm_tb;
       .i_rail_state    (rail_state),
       .i_prot_state    (prot_state),
       .i_soft_rising   (soft_rising),
+      .i_descending    (descending),
       .i_phase_rail    (phase_rail),
       .i_ontime        (ontime),
       .i_share_trim    (share_trim),
@@ -164,6 +166,11 @@ module nvr_dpwm_tb;
     $fdisplay(log_fd, "R %0d 0 %0d", cycle, value);
   endtask
 
+  task automatic set_descending(input bit value);
+    descending[0] = value;
+    $fdisplay(log_fd, "D %0d 0 %0d", cycle, value);
+  endtask
+
   task automatic set_isolated(input int p, input bit value);
     isolated[p] = value;
     $fdisplay(log_fd, "Z %0d %0d %0d", cycle, p, value);
@@ -190,9 +197,9 @@ module nvr_dpwm_tb;
     commit[0] = 1'b0;
   endtask
 
-  task automatic commit_timing(input int min_on, input int min_off, input int dead, input int skip,
-                               input bit diode);
-    wait_boundary();
+  // Timing settings at once, as a commit of a rail that is off
+  task automatic set_timing(input int min_on, input int min_off, input int dead, input int skip,
+                            input bit diode);
     rail_cfg[0].min_on = TIMING_W'(min_on);
     rail_cfg[0].min_off = TIMING_W'(min_off);
     rail_cfg[0].dead_time = DEAD_W'(dead);
@@ -202,6 +209,55 @@ module nvr_dpwm_tb;
     log_cfg(1'b1);
     tick();
     commit[0] = 1'b0;
+  endtask
+
+  task automatic commit_timing(input int min_on, input int min_off, input int dead, input int skip,
+                               input bit diode);
+    wait_boundary();
+    set_timing(min_on, min_off, dead, skip, diode);
+  endtask
+
+  // New on-time a set number of cycles after a boundary, away from every period start
+  task automatic ontime_after(input int value, input int delay);
+    wait_boundary();
+    tick(delay);
+    set_ontime(value);
+  endtask
+
+  // Rail on from off with the lowest phases active at P = 600, so each starts running afresh
+  task automatic start_rail(input int count, input rail_state_e state);
+    set_active(count, 600);
+    set_rail(RAIL_SOFT_START, PROT_NORMAL);
+    tick();
+    set_rail(state, PROT_NORMAL);
+  endtask
+
+  task automatic stop_rail();
+    set_rail(RAIL_OFF, PROT_NORMAL);
+    tick(700);
+  endtask
+
+  // Changes of the descending level at and near the period starts of phase 0, which is at slot 0
+  // of P = 600. The other phases see each change in mid-period.
+  task automatic toggle_descending();
+    wait_boundary();
+    tick(599);
+    set_descending(1'b0);  // falls in the deciding cycle
+    tick(600);
+    set_descending(1'b1);  // rises in the deciding cycle
+    tick();
+    set_descending(1'b0);  // falls in the first count
+    tick(600);
+    set_descending(1'b1);  // rises in the first count
+    tick(598);
+    set_descending(1'b0);  // falls two cycles before a start
+    tick(4);
+    set_descending(1'b1);  // rises in the third count
+    tick(599);
+    set_descending(1'b0);  // falls in the second count
+    tick(1198);
+    set_descending(1'b1);  // rises in the deciding cycle
+    repeat (3) wait_boundary();
   endtask
 
   initial begin
@@ -234,6 +290,7 @@ module nvr_dpwm_tb;
     end
     commit = '0;
     soft_rising = '0;
+    descending = '0;
     phase_rail = '0;
     share_trim = '0;
     isolated = '0;
@@ -408,6 +465,132 @@ module nvr_dpwm_tb;
     set_rail(RAIL_FAULT, PROT_CROWBAR);
     tick(1500);
     set_soft(1'b0);
+    set_rail(RAIL_OFF, PROT_NORMAL);
+    for (int p = 0; p < NUM_PHASES; p++) set_phase(p, PHASE_OFF, 0);
+    tick(1000);
+
+    // Light-load band at several MIN_ON and SKIP settings, each phase's count starting from its
+    // bit-reversed index
+    mark("density");
+    set_timing(16, 24, 7, 4, 1'b0);
+    set_ontime(10 * 16);
+    start_rail(4, RAIL_RUN);
+    repeat (24) wait_boundary();
+    ontime_after(10 * 16 + 5, 75);
+    repeat (24) wait_boundary();
+    commit_timing(24, 24, 7, 2, 1'b0);
+    ontime_after(3 * 16, 75);
+    repeat (24) wait_boundary();
+    ontime_after(23 * 16, 75);
+    repeat (12) wait_boundary();
+
+    // An empty band, and SKIP 0 with widths of 0 and 1
+    commit_timing(9, 24, 7, 9, 1'b0);
+    ontime_after(8 * 16 + 8, 75);
+    repeat (12) wait_boundary();
+    commit_timing(12, 24, 7, 0, 1'b0);
+    ontime_after(8, 75);
+    repeat (40) wait_boundary();
+
+    // MIN_ON lowered below counts already reached, once inside the band and once from above it
+    commit_timing(32, 24, 7, 4, 1'b0);
+    ontime_after(30 * 16, 75);
+    repeat (12) wait_boundary();
+    ontime_after(15 * 16, 75);
+    repeat (4) wait_boundary();
+    commit_timing(20, 24, 7, 4, 1'b0);
+    repeat (12) wait_boundary();
+    commit_timing(32, 24, 7, 4, 1'b0);
+    ontime_after(30 * 16, 75);
+    repeat (12) wait_boundary();
+    commit_timing(8, 24, 7, 4, 1'b0);
+    repeat (2) wait_boundary();
+    ontime_after(5 * 16, 75);
+    repeat (16) wait_boundary();
+
+    // The same from a fresh start, which leaves phase 0 at a count of 26 or more
+    stop_rail();
+    set_timing(32, 24, 7, 4, 1'b0);
+    set_ontime(30 * 16);
+    start_rail(4, RAIL_RUN);
+    repeat (2) wait_boundary();
+    commit_timing(8, 24, 7, 4, 1'b0);
+    ontime_after(5 * 16, 75);
+    repeat (8) wait_boundary();
+
+    // New P inside the band. The on-time also changes in the first counts of the first new-P
+    // period of phase 1, which decides again there.
+    commit_timing(32, 24, 7, 4, 1'b0);
+    duty = 1100;
+    ontime_after(ontime_of(duty, 600), 75);
+    repeat (8) wait_boundary();
+    commit_period(1500, 4);
+    while (!phase_start[1]) tick();
+    set_ontime(ontime_of(1300, 1500));
+    repeat (6) wait_boundary();
+    commit_period(300, 4);
+    repeat (12) wait_boundary();
+    commit_period(600, 4);
+    repeat (8) wait_boundary();
+    commit_period(1500, 4);
+    repeat (6) wait_boundary();
+    commit_period(600, 4);
+    repeat (8) wait_boundary();
+
+    // Start values of all twelve phases
+    stop_rail();
+    set_timing(16, 24, 7, 4, 1'b0);
+    set_ontime(10 * 16);
+    start_rail(12, RAIL_RUN);
+    repeat (12) wait_boundary();
+    stop_rail();
+
+    // Sink periods, first in soft start before any pulse, with DIODE_EMU clear and set, then in
+    // the band before and after the first pulse, pulsed, and in run
+    mark("sink");
+    set_ontime(2 * 16);
+    set_descending(1'b1);
+    start_rail(4, RAIL_SOFT_START);
+    repeat (4) wait_boundary();
+    commit_timing(16, 24, 7, 4, 1'b1);
+    repeat (3) wait_boundary();
+    ontime_after(10 * 16, 75);
+    repeat (8) wait_boundary();
+    commit_timing(16, 24, 7, 4, 1'b0);
+    repeat (8) wait_boundary();
+    ontime_after(60 * 16, 75);
+    repeat (3) wait_boundary();
+    set_rail(RAIL_RUN, PROT_NORMAL);
+    repeat (3) wait_boundary();
+    ontime_after(2 * 16, 75);
+    repeat (3) wait_boundary();
+
+    // Level changes around period starts after the first pulses with DIODE_EMU set, and before
+    // any pulse with it clear
+    commit_timing(16, 24, 7, 4, 1'b1);
+    repeat (2) wait_boundary();
+    toggle_descending();
+    stop_rail();
+    set_timing(16, 24, 7, 4, 1'b0);
+    start_rail(4, RAIL_RUN);
+    repeat (2) wait_boundary();
+    toggle_descending();
+
+    // Rising and descending together keeps the soft-start periods
+    stop_rail();
+    set_soft(1'b1);
+    start_rail(4, RAIL_SOFT_START);
+    repeat (3) wait_boundary();
+    ontime_after(60 * 16, 75);
+    repeat (3) wait_boundary();
+    tick(599);
+    set_soft(1'b0);
+    repeat (3) wait_boundary();
+    ontime_after(2 * 16, 75);
+    repeat (3) wait_boundary();
+    set_descending(1'b0);
+    set_rail(RAIL_RUN, PROT_NORMAL);
+    repeat (3) wait_boundary();
     set_rail(RAIL_OFF, PROT_NORMAL);
     for (int p = 0; p < NUM_PHASES; p++) set_phase(p, PHASE_OFF, 0);
     tick(1000);
