@@ -45,11 +45,7 @@ class Test:
 TESTS = [
     Test("soft_start_regulates", ("large", "small"), model=True),
     Test("load_steps_and_slew", ("large", "small"), model=True),
-    Test("duty_clamp_windup", model=True,
-         known="DMAX holds the output at 0.63 V from the soft start on, so the history freezes from the "
-               "ramp onward, and when the limit is lifted the filter winds up from the frozen level. The "
-               "output overshoots to a sampled 1906 codes (0.953 V), OV at 1800 codes trips and the rail "
-               "hiccups, as the model predicts."),
+    Test("duty_clamp_windup", model=True),
     Test("freq_change_n4", model=True),
     Test("freq_change_n12", model=True),
     Test("bank_swap_coef_writes", model=True),
@@ -163,6 +159,29 @@ TESTS = [
     Test("preset_commit_at_first_sample", ("large", "small"), model=True),
     Test("soft_start_into_load", model=True),
     Test("hiccup_restart_recovers_120a", ("large", "small"), model=True),
+    Test("preset_off_ramp_down_load", ("large", "small"), model=True),
+    Test("preset_off_ramp_down_no_load", ("large", "small"), model=True,
+         known="the ramp at P 300 with two phases descends through sink periods at about 0.24 mV/us, so "
+               "it is still at 0.822 V when the 60,000-cycle settling bound runs out (no fault). The ramp "
+               "with SLEW 0 at P 600 settles."),
+    Test("dmax_lift_after_soft_start", ("small",), model=True,
+         known="after the lift the pinned history adds only its integral term, so the output comes back "
+               "without overshoot (at most 0.7985 V) but is at 0.7922 V, just short of the 1% band held "
+               "for 6,000 cycles, when the 60,000-cycle bound runs out, with VIN_GAIN 0 and 11185."),
+    Test("dmax_lift_after_soft_start", ("large",), model=True),
+    Test("dmax_lift_after_run_limit", ("small",), model=True,
+         known="DMAX 2600 committed in run freezes the history while the output sags to 0.455 V, and the lift "
+               "to 16384 is answered as a step. The output reaches 0.913 V 4,556 cycles after the write, OV "
+               "trips (fault code 4) and the rail hiccups, with VIN_GAIN 0 and 11185."),
+    Test("dmax_lift_after_run_limit", ("large",), model=True,
+         known="DMAX 2600 committed in run freezes the history while the output sags to 0.460 V, and the lift "
+               "to 16384 is answered as a step. The output reaches 0.904 V 3,145 cycles after the write, OV "
+               "trips (fault code 4) and the rail hiccups, with VIN_GAIN 0 and 11185."),
+    Test("preset_precharge_no_load_2mhz", model=True,
+         known="with DIODE_EMU set the light-load pulses, each lengthened by the dead time before its rise, "
+               "add charge while the duty comes down, and a skipped period only sinks half a period, so "
+               "the output rises to 0.8756 V (limit 0.860 V) before it settles (no fault). With DIODE_EMU "
+               "clear the test passes (0.8572 V)."),
     Test("cover_skip_modes", model=True),
     Test("cover_commit_during_swap", model=True),
     Test("cover_shed_and_isolate", model=True, max_cycles=2_500_000),

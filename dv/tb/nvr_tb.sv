@@ -470,6 +470,7 @@ module nvr_tb
   `include "nvr_tests_toggle.svh"
   `include "nvr_tests_reset.svh"
   `include "nvr_tests_restart.svh"
+  `include "nvr_tests_limits.svh"
   `include "nvr_tests.svh"
   `include "nvr_tests_preset.svh"
 `ifndef NVR_GLS

@@ -21,6 +21,7 @@ module nvr_tb_plant
   real inductance[NUM_PHASES];
   real resistance[NUM_PHASES];
   real ron[NUM_PHASES];
+  real diode_drop;
 
   // Load programming
   real load_target[NUM_RAILS];
@@ -53,6 +54,7 @@ module nvr_tb_plant
     fault_flag = '0;
     dead = '0;
     short_high = '0;
+    diode_drop = DIODE_DROP;
     shoot_through_errors = 0;
   end
 
@@ -90,8 +92,8 @@ module nvr_tb_plant
     if (short_high[p]) return VIN - amps * ron[p];
     if (high) return VIN - amps * ron[p];
     if (low) return -amps * ron[p];
-    if (amps > 0.0) return -DIODE_DROP;
-    if (amps < 0.0) return VIN + DIODE_DROP;
+    if (amps > 0.0) return -diode_drop;
+    if (amps < 0.0) return VIN + diode_drop;
     return out;
   endfunction
 

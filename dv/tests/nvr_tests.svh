@@ -99,3 +99,8 @@ logic test_started = 1'b0;
 `NVR_TEST(restart_droop_boundary)
 `NVR_TEST(reset_release_first_access)
 `NVR_TEST(slew_done_first_sample)
+`NVR_TEST(preset_off_ramp_down_load)
+`NVR_TEST(preset_off_ramp_down_no_load)
+`NVR_TEST(dmax_lift_after_soft_start)
+`NVR_TEST(dmax_lift_after_run_limit)
+`NVR_TEST(preset_precharge_no_load_2mhz)
