@@ -181,6 +181,19 @@ is therefore gated by ``preset_on``, which is high for a legal ``VIN_GAIN`` (the
 than latching it, so a commit of ``FEEDFORWARD`` during a soft start changes the mode at the next
 period start, like any other change of the rising level.
 
+``o_descending`` marks a rail that slews down from a pre-charge above its target. We keep it in
+``descending_r``, which is set in the hand-over cycle of the first sample when the sample lies above
+the active ``VTARGET`` (the same ``load`` that bypasses the sample into the target) and is cleared
+in the hand-over cycle of any later accepted sample at or below ``VTARGET``. It is cleared as well
+whenever the next state is not soft start or run. That also covers every cycle without accepted
+samples, because protection that is not normal always moves the rail to fault at the next edge.
+Unlike ``o_soft_rising`` the output comes straight from the flop, so the modulators see it one cycle
+after the hand-over and the live sample stays off their path. The level ignores the preset, the slew
+rate, diode emulation and the release, and it can last into run. The RTL assertions check that it
+rises only from a first sample and never together with the rising level unless a commit has moved
+``VTARGET`` since that sample, and the ``nvr_ctrl`` proof compares it with a reference built from
+the ports.
+
 Telemetry and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -371,9 +384,8 @@ Error and droop
 ~~~~~~~~~~~~~~~
 
 The error, the trimmed code ``v``, ``VIN_GAIN`` (0 when it is not legal), the duty limits, the
-boost settings, the gain ``G(Nd)``, the count ``N' = max(Nd, 1)``, the valley flag ``V``, a bit
-that marks a hand-over in soft start and a bit that marks a soft start that clamps its history are
-latched in the hand-over cycle as a ``comp_sample_t`` and travel with the sample through the hold,
+boost settings, the gain ``G(Nd)``, the count ``N' = max(Nd, 1)``, the valley flag ``V`` and a bit
+that marks a hand-over in soft start are latched in the hand-over cycle as a ``comp_sample_t`` and travel with the sample through the hold,
 so a held sample is computed with the values of its own hand-over. The level of a rescale needs
 ``max(T - D, 0)``, which the preset multiplier forms in ``s + 1`` as ``e + v``. This is exact,
 because ``e`` never saturates for 12-bit codes, and it keeps a second subtract of the target off
@@ -413,9 +425,10 @@ History freeze and rescale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two rules of the interface specification (Compensator arithmetic) act on the history. An output
-that lies beyond a duty limit in the direction of its error is frozen, in soft start as in run, and
-at a change of gain the history is rescaled to the new gain. Crossed limits and a soft start whose
-first sample chose the clamp (step 6) are never frozen, and their history takes the clamped output.
+that lies beyond a duty limit in the direction of its error is frozen or pinned (step 6), and at a
+change of gain the history is rescaled to the new gain. An output above ``DMAX`` with a positive
+error is pinned instead of frozen in soft start and while the rail is pinning, and crossed limits
+are never frozen. Both take ``DMAX`` into the history.
 Both rules fit into the schedule above without a MAC slot of their own, so the latencies, bounds,
 rail isolation and bank rule hold. Each rail keeps the following registers for them and for the
 duty average that sets the level of a rescale without a legal ``VIN_GAIN``. All are cleared in
@@ -433,8 +446,7 @@ Register               Bits  Contents
 ``level_r``            32    ``R`` of the present update
 ``average_r``          26    duty average ``A``
 ``loaded_r``           1     record of a load, see below
-``clamp_chosen_r``     1     the first sample of the soft start has made the clamp choice
-``clamp_kept_r``       1     that choice, to clamp the history of this soft start
+``pinning_r``          1     the rail is pinning
 ``frozen_r``           1     the present output is frozen
 ``within_limits_r``    1     the present output lies within both duty limits
 ``history_r``          32    ``y[n]`` as it enters the history, rescaled in place
@@ -473,19 +485,14 @@ samples, and none of those duties moves ``A``. At light load in diode emulation 
 settles well below the no-load duty with ``V = 0``, and ``A`` keeps the level of the last loaded
 stretch.
 
-The clamp choice of step 6 is made by the first sample the rail accepts, which is the first sample
-of the soft start. In its hand-over cycle the choice comes straight from the compare of ``v`` with
-the active ``VTARGET`` and the test of the active ``VIN_GAIN``, and ``clamp_chosen_r`` and
-``clamp_kept_r`` take it at the end of that cycle and hold it until the rail stops accepting
-samples. Every sample handed over in soft start latches the choice as its clamp bit, and a run
-sample latches 0.
-
-The freeze is decided in ``I + 7``, the cycle in which the history stage already compares ``u``
-with both limits for the clamp. It needs in addition only the sign of ``f[n]`` in
-``output_error_r`` and the clamp bit of the sample. In that cycle ``partial_r`` still holds
-``p[n]``, because the ``b1`` product that starts the next partial sum arrives in ``I + 8``, so
-``history_r`` takes ``partial_r`` for a frozen output. Otherwise it takes ``output_r``, or the
-clamped value for a sample with the clamp bit and for crossed limits. The same two compares and the
+The freeze and the pin are decided in ``I + 7``, the cycle in which the history stage already
+compares ``u`` with both limits for the clamp. They need in addition only the sign of ``f[n]`` in
+``output_error_r``, the soft-start bit of the sample and ``pinning_r``. In that cycle
+``partial_r`` still holds ``p[n]``, because the ``b1`` product that starts the next partial sum
+arrives in ``I + 8``, so ``history_r`` takes ``partial_r`` for a frozen output. Otherwise it
+takes ``output_r``, or ``DMAX`` for a pinned output and for crossed limits. ``pinning_r`` is
+written with ``history_r``: it is set by a pinned output or by crossed limits with a positive
+error, and cleared by an output whose error is 0 or negative and that lies within ``DMAX``. The same two compares and the
 compare of the limits with each other give ``within_limits_r``, registered with ``y_r``, so the
 average adds no compare to the clamp stage. ``y_r`` keeps the clamp at ``DMIN`` and ``DMAX`` and
 feeds only the boost add and the duty clamp, so the freeze and the average add nothing to the duty
@@ -794,11 +801,39 @@ edge counters would turn it into a one-count pulse. A phase that is newly enable
 after a rail fault, keeps its low side off until its first pulse. The flag behind this
 (``pulsed``) needs the phase to drive with its enable high, so it restarts with every enable.
 
+The light-load count sits beside the skip flag. Its decision is the sign of ``a + w - MIN_ON``,
+which stage two forms from the registered count, the integer part of ``ontime_r`` and the dither bit
+as a carry in, so it is no deeper than the width limits beside it. We keep two registers per phase,
+the count after the decisions so far and the count at the period start, which takes the first in the
+start cycle. In the cycles where a period decides again (the first two counts of a new-length
+period, and a rebase with its arm hold) the sum is formed from the count at the period start, so
+only the period's last decision stays. A pulse decision that would leave the count at ``MIN_ON`` or
+more, possible only after ``MIN_ON`` was lowered, holds it at ``MIN_ON - 1``. While the phase is not
+running the count register holds the start value ``(bitrev4(p) * MIN_ON) >> 4``, which the first
+decision after a start then reads. The phase index ``p`` is the instance parameter ``PHASE_INDEX``,
+so the start value is a constant multiple of ``MIN_ON``, at most four shifted copies added. Forming
+it in the start cycle itself would put that adder behind the late ``MIN_ON`` input on the decision
+path, which cost about 150 ps in a trial synthesis, so we take it one cycle early. At the top level
+``MIN_ON`` never changes in a start cycle, because a commit lands in the cycle after a boundary and
+no slot offset is 2. For example, at ``w = 10`` with ``MIN_ON = 16`` phase 0 reads counts 0, 10, 4
+and 14 at its first four period starts and pulses in the second and fourth, while phase 1 reads 8,
+2, 12 and 6 and pulses in the first, third and fourth.
+
 ``soft_rising`` is latched in ``soft_period`` at every period start, in the cycle that decides
 whether the period drives, and a soft period holds the low side off through the diode-emulation
 path. The latch is bypassed in the start cycle, so the low side is already off in the first count.
 The crowbar sits ahead of this path and still drives low, and only the low side is suppressed, so
 dead time and the minimum times are unaffected.
+
+A sink period is latched beside it in ``sink_low``, which is set in the start cycle when the rail
+is descending and not rising, the skip decision of that cycle skips and the phase may drive. It is
+bypassed in the start cycle like ``soft_period``, so the low side is on in the first count. The
+window needs no counter of its own. The fall counter reads ``2 * (c - h) + 3`` at count ``c``, so
+the next count lies before ``h`` while its next value is 1 or less. The sink term is ORed with the
+normal low-side condition behind the same dead-time and pending-rise guards, so a phase that
+would hold low anyway is unchanged. A phase that starts running has no drive condition in its
+start cycle, so that cycle takes the sink term alone. We keep ``h`` fixed from the first count,
+so a latched sink period neither decides again on a new ``P`` nor is rebased onto it.
 
 Starting, shedding and interleaving
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -947,6 +982,8 @@ slew_done                   ctrl         slewed target equals committed target, 
                                          ``vsample`` in that hand-over cycle
 soft_rising                 ctrl         level, taken by each phase in the cycle before its period's first
                                          count, combinational from ``vsample`` and ``prot_state``
+descending                  ctrl         level, rail slews down from a pre-charge, taken by each phase in the
+                                         cycle before its period's first count
 log_pop                     ctrl         one cycle, a FAULT_LOG read completes on a non-empty log
 boundary                    dpwm         one cycle, master count 0 after a wrap, not the first count 0
                                          after the rail leaves off, masked without a register by the

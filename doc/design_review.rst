@@ -46,6 +46,14 @@ review's fix for the record (G16), which was not reviewed again. The later revie
 checked the earlier cases, so some rows were found by several. The closed-loop figures marked as
 a reviewer's come from that reviewer's own plant and coefficient set, the others from the
 project's testbench.
+A tenth round, of the change that ended the soft-start clamp of a ramp down, pinned a limit that
+holds from the soft start on, spread light-load pulses over periods and let a descending rail sink
+in skipped periods, added cases H1 to H22. H1 to H3 are the failures in the project's testbench that
+started it. Before the RTL one reviewer worked through the light-load rule and two through the
+history rule and the sink periods. A fourth reviewer then worked through the history rule as
+amended by the second one's findings (the rail pins until the error turns, also after a pin keyed
+on a partial sum at ``DMAX``). Its fault A led to dropping that partial-sum key again, and its
+fault C to the kept end condition (H21), which was not reviewed again.
 Every fault they could show is listed here with its fix and the test or run that covers it. The
 fixes are part of the interface specification.
 
@@ -326,11 +334,10 @@ target, and medium where it corrupts a measurement or a record.
      - A pre-charge between the target and OV at no load stays above the target, because no phase
        pulses and none sinks before its first pulse.
      - low
-     - With the preset off, a soft start whose first sample lies above the target clamps the
-       history, so the negative errors enter, pulses come and their low sides pull the output
-       down (G1). A ramp that ends before any negative error enters still leaves it above (G4).
-       With the preset on the first output already pulses (G5).
-     - ``prebias_above_target``, ``preset_above_target``
+     - A rail whose first sample lies above the target descends, and a phase that has not
+       pulsed yet sinks in the first half of each skipped period until a sample reaches the
+       target (H1). With the preset on the first output already pulses (G5).
+     - ``prebias_above_target``, ``preset_above_target``, ``preset_off_ramp_down_no_load``
    * - S8
      - No per-phase negative current limit is specified, so a long run of skipped periods with
        the low side on keeps building negative current.
@@ -845,22 +852,18 @@ target, and medium where it corrupts a measurement or a record.
        any, so the output stays at 1700 codes against a target of 1600 (a reviewer's, and two
        others found the same). The clamp avoided it at slow slews.
      - high
-     - A soft start with the preset off whose first sample lies above the committed target keeps
-       the clamp. Every other soft start freezes as run does.
-     - ``prebias_above_target``, model self-checks
+     - A soft start with the preset off whose first sample lies above the committed target kept
+       the clamp. That clamp wound up (H1) and was removed. Every soft start now freezes at
+       ``DMIN``, and a descending rail brings an unloaded output down with sink periods (H1).
+     - ``prebias_above_target``, ``preset_off_ramp_down_no_load``, model self-checks
    * - G2
      - The clamp kept for that ramp down winds the history up and overshoots. With ``SLEW``
        0x2000 or 0x4000 a preset-off start from 1700 codes on two phases reached 1884 and 2255
        codes, into OV (a reviewer's). The design before this change does the same.
      - high
-     - Not mended. With the preset off the clamp is what gives the first pulse, and a freeze stalls
-       (G1). A reviewer proposed holding the low side in every skipped period of a ramp down and
-       entering run only after a sample reaches the target, which changes the modulators and the
-       sequencing and was not taken here. Stated in the interface specification and listed as a
-       known issue.
-     - model self-check ``test_soft_start_and_crossed`` (the ramp-down clamp at ``DMAX`` and
-       ``DMIN``). ``prebias_above_target`` runs the clamp at the default ``SLEW`` of 1748, and no
-       top-level test runs a fast ``SLEW`` from above the target.
+     - Mended later (H1). The clamp is gone, and the first pulses it gave are replaced by the
+       bounded sink periods of a descending rail.
+     - ``preset_off_ramp_down_load``, ``preset_off_ramp_down_no_load`` (``SLEW`` 0x2000)
    * - G3
      - A clamp chosen by ``T`` above the committed target also caught a rising soft start after a
        commit lowered ``VTARGET`` below ``T``, and the output ran 132 codes above the ramp against
@@ -874,10 +877,9 @@ target, and medium where it corrupts a measurement or a record.
        leaves an unloaded preset-off output above the target, because the clamp then has nothing
        to let in. The design before this change does the same.
      - low
-     - Not mended, for the reason of G2. Stated in the interface specification and listed as a
-       known issue.
-     - model self-check ``test_soft_start_and_crossed`` (a run sample after a clamped soft start
-       freezes). No top-level test starts above the target with ``SLEW`` 0.
+     - Mended later (H1). The rail descends until a sample reaches the target, in run too, so
+       the sink periods go on after ``T`` has reached it.
+     - ``preset_off_ramp_down_no_load`` (``SLEW`` 0)
    * - G5
      - With the preset on, the ramp-down clamp also winds up, and a 1700-code pre-charge on two
        phases reached 1925 codes (a reviewer's). The preset's first output already pulses, so the
@@ -955,9 +957,8 @@ target, and medium where it corrupts a measurement or a record.
        pumped through the body diode in the dead time to OV in two reviewers' plants, under the
        old rule and the new. Outside this change.
      - medium
-     - Not mended. ``preset_start_90_0a`` and ``preset_above_target`` pass on twelve phases at
-       1 MHz, and no preset pre-charge test runs at 2 MHz. Listed as a known issue.
-     - ``preset_start_90_0a``, ``preset_above_target`` (1 MHz only)
+     - Mended later by the light-load pulse rule and the sink periods (H3).
+     - ``preset_precharge_no_load_2mhz``
    * - G15
      - The steady test starves the average. Without a legal ``VIN_GAIN`` a rail that sheds from
        twelve phases to one at 20 A at 2 MHz never comes within 16 codes of the target from its
@@ -1000,6 +1001,183 @@ target, and medium where it corrupts a measurement or a record.
      - model self-check ``test_valley_flags`` (no flag at ``4 * (valley - ZERO)`` equal to
        ``peak - valley``). No top-level test runs the case, because ``fast_add_after_light_load``
        runs at 2 MHz.
+   * - H1
+     - A soft start with the preset off from 0.85 V down to a 0.5 V target into 25 mOhm, two phases
+       at 2 MHz, ``SLEW`` 0x2000. The clamp of that ramp down keeps only the part of each answer
+       above ``DMIN`` while the negative errors enter, so the traced duty saw-tooths up to about
+       3,600 against an error of -480 codes. The freeze at run entry then captures the large
+       partial sum, the duty climbs against -800 codes and OV trips.
+     - high
+     - The clamp is removed and every soft start freezes at ``DMIN``. A rail whose first soft-start
+       sample lies above ``VTARGET`` is descending until a sample reaches ``VTARGET``, in run too,
+       and a phase of it that has not pulsed yet, or has ``DIODE_EMU`` set, drives its low side in
+       the first half of each skipped period and is off in the second, so an unloaded output comes
+       down with a current that returns to zero in every period.
+     - ``preset_off_ramp_down_load``, ``preset_off_ramp_down_no_load``, ``prebias_above_target``
+   * - H2
+     - A ``DMAX`` of 2600 holds 20 A on four phases at 0.45 V from the soft start on. The soft-start
+       freeze keeps the history at the partial sum of the first output held back (about 1,076)
+       with zeros for the error, and when ``DMAX`` goes to 16384 the filter answers the 680-code
+       error as a step. The output reaches 0.90 V and OV trips.
+     - high
+     - Above ``DMAX`` a soft start pins the output: ``y = hi`` and the error enter, so the history
+       stays at the duty applied, and the rail goes on pinning until an output whose error has
+       turned lies within ``DMAX``. Lifting the limit then adds only the integral term.
+     - ``dmax_lift_after_soft_start``, ``duty_clamp_windup``, model self-check ``test_pinning``
+   * - H3
+     - A no-load pre-charge of 0.85 V on twelve phases at 2 MHz with the preset on and the reset
+       ``PWM_TIMING`` (G14). Every width from ``SKIP`` to ``MIN_ON`` is widened to ``MIN_ON``, and
+       with the dead time before the rise that delivers 8% against the 6.7% the output needs, so
+       no duty from 874 to 3495 delivers less and the output is pumped into OV. With
+       ``DIODE_EMU`` set no period can pull the output down.
+     - high
+     - A width from ``SKIP`` up to ``MIN_ON`` gives a ``MIN_ON`` pulse in just enough periods to
+       average the width (a per-phase light-load count). The start peaks at 0.8572 V and settles.
+       With ``DIODE_EMU`` set the sink periods of a descending rail (H1) pull the output down
+       (H5).
+     - ``preset_precharge_no_load_2mhz``, the nvr_dpwm unit testbench
+   * - H4
+     - The dead time before each rise still adds ``DEAD`` counts at light load above the band.
+       The preset duty of 4642 (21 counts at ``P`` 300) would hold a no-load output at about
+       1.17 V, so the output rises until the loop has lowered the duty by about ``DEAD`` counts (a
+       reviewer's).
+     - medium
+     - Not mended. A correction would need the valley current in the modulators. The output peaks
+       below OV in the test, and the limit is listed.
+     - ``preset_precharge_no_load_2mhz``
+   * - H5
+     - With ``DIODE_EMU`` set a skipped period is off, and a pulsed period that starts from zero
+       current ends with a net charge, so a no-load output above its target can never be pulled
+       down.
+     - high
+     - Mended in part. A phase with ``DIODE_EMU`` set sinks in the first half of a skipped period
+       while its rail descends (H1), and once a sample reaches the target ``DIODE_EMU`` applies as
+       before. The output now comes down and settles, but the light-load pulses (H4) first lift it
+       to 0.8756 V against the test's 0.860 V, so the test is a listed known failure.
+     - ``preset_precharge_no_load_2mhz`` (``DIODE_EMU`` set, known failure)
+   * - H6
+     - In the band the modulator gain at no load is up to 2.75 times its gain above ``MIN_ON``
+       (the dead time adds to every pulse), so the loop crossover moves up (a reviewer's).
+     - medium
+     - Not mended. The coefficient margins are computed for the averaged plant above the band.
+       The band is reached only at light load, where the tests settle. Listed.
+     - ``preset_precharge_no_load_2mhz``
+   * - H7
+     - Phases that start together with a light-load count of 0 skip the same periods, which gives
+       a ripple tone at a fraction of the switching frequency (10 mV peak to peak against 3 mV
+       with spread counts, a reviewer's).
+     - medium
+     - The count of phase ``p`` starts at ``(bitrev4(p) * MIN_ON) >> 4``.
+     - the nvr_dpwm unit testbench
+   * - H8
+     - A period that decides again on a new ``P`` could move the light-load count twice or lose a
+       width.
+     - medium
+     - Every decision of a period starts from the count at its start, so the count moves once, by
+       the last decision.
+     - the nvr_dpwm unit testbench
+   * - H9
+     - A commit that lowers ``MIN_ON`` below a count already reached gives a run of pulses, and the
+       range of the count is not stated.
+     - low
+     - The count after a pulse is at most ``MIN_ON - 1``.
+     - the nvr_dpwm unit testbench
+   * - H10
+     - The add and shed monitor cannot tell a light-load skip from a missing pulse.
+     - low
+     - The monitor lets a period end without a pulse while its width may be below ``MIN_ON``.
+     - the add and shed monitor in every top-level test
+   * - H11
+     - Sink periods for every skipped period of a descending rail would end, when the level
+       falls, in whole periods held low on phases that have pulsed, and the rail current of a
+       preset-on descent jumped from -4.6 A to -64 A within 1 us (a reviewer's).
+     - high
+     - A sink period changes only phases that would otherwise be off in a skipped period (no
+       pulse yet, or ``DIODE_EMU`` set). A phase that holds low holds low as before.
+     - ``preset_precharge_no_load_2mhz``, ``preset_off_ramp_down_no_load``
+   * - H12
+     - A preset-off descent that ends with a load on hands over from a history at ``DMIN``. The
+       output crossed the target and dipped 24 mV (0.5 V target, 20 A on two phases) in the
+       project's testbench and 61 mV in a reviewer's plant, and a 40 A step in mid-descent on
+       twelve phases dipped to 0.56 V in that plant.
+     - high
+     - Not mended. Without a legal ``VIN_GAIN`` the controller has no level to start from. The
+       preset avoids it. Listed as a known issue.
+     - ``preset_off_ramp_down_load`` (inside its window)
+   * - H13
+     - A commit that lowers ``VTARGET`` below the output after the first sample of a soft start
+       that began below the target does not make the rail descend, so an unloaded preset-off
+       output whose phases never pulsed stays above the new target.
+     - medium
+     - Not mended. The descent is decided by the first sample only. Listed.
+     - none
+   * - H14
+     - A sink period that follows a pulsed period does not start from zero current, so the stated
+       peak of a sink period does not hold.
+     - medium
+     - Stated as: every sink period ends with no current, and its peak is its starting current plus
+       ``Vout * h`` over the inductance.
+     - the nvr_dpwm unit testbench (the low side up to ``h`` and off after it)
+   * - H15
+     - The ESR drop of the sink current makes the first sample at the target come while the output
+       is about 1 mV above it.
+     - low
+     - Accepted. It lies inside the settling band.
+     - ``preset_off_ramp_down_no_load``
+   * - H16
+     - A phase that a fast add starts during a descent sinks in its skipped periods before it has
+       sourced any current.
+     - low
+     - Not mended. Listed.
+     - none
+   * - H17
+     - A pin that ended at the first output below ``DMAX`` broke at the end of the ramp, which pulls
+       a few outputs below ``hi``, and the next freeze captured a partial sum about 14,000 below
+       ``DMIN``, so the duty chattered between 0 and ``DMAX`` (a reviewer's).
+     - high
+     - The rail goes on pinning until an output whose error has turned lies within ``DMAX``.
+     - ``dmax_lift_after_soft_start``, ``duty_clamp_windup``, model self-check ``test_pinning``
+   * - H18
+     - A ``DMAX`` committed in run below the duty of a loaded rail freezes the history, and lifting
+       it later answers the whole error as a step. 20 A on four phases at 1 MHz held at 2600 and
+       lifted to 16384 reached 1.08 V in the project's testbench, and OV tripped.
+     - high
+     - Not mended. Pinning every excursion in run cut the fast adds at a load step (below UV in
+       ``fast_add_load_step`` and ``shed_then_step_fast_add``), and a pin keyed on a partial sum at
+       ``DMAX`` cuts only ``y[n]`` and drops the history (H19). Listed as a known issue, with a
+       failing test.
+     - ``dmax_lift_after_run_limit`` (known failure)
+   * - H19
+     - A pin moves only ``y[n]``. When the older outputs lie above ``DMAX`` (a ``DMAX`` lowered
+       while pinning, a rescale while pinning) the history settles lower by about six times the cut
+       before the error brings it back (a reviewer's: 109 outputs below ``DMAX`` after 4300 was
+       lowered to 3700).
+     - medium
+     - Not mended. A uniform shift of the three history outputs would need another write path
+       beside the rescale. Stated in the interface specification and listed.
+     - none
+   * - H20
+     - In run a freeze above ``DMAX`` drops the error term, and the next output loses more than
+       the freeze saved, so frozen and unclamped outputs alternate for a while after a load step
+       at a low ``DMAX`` (a reviewer's, inside the window).
+     - medium
+     - Not mended. This is the behaviour of release 1.0 in run.
+     - ``fast_add_load_step``, ``shed_then_step_fast_add``
+   * - H21
+     - Crossed limits enter ``hi`` with the error but did not start pinning, and a single sample at
+       the target ended pinning, so a later freeze could capture a partial sum built from pinned
+       errors (the output reached -0.47 V in a reviewer's plant after crossed limits in run).
+     - high
+     - Crossed limits with a positive error start pinning, and pinning ends only at an output whose
+       error has turned and that lies within ``DMAX``.
+     - model self-check ``test_pinning``, the nvr_comp unit testbench
+   * - H22
+     - After a preset-off descent at no load the history sits at ``DMIN``, so a later load step is
+       answered from ``DMIN`` (a 0 to 40 A step on four phases dipped to 0.64 V in a reviewer's
+       plant, against 0.75 V after a normal start).
+     - medium
+     - Not mended, for the reason of H12. Listed with H12.
+     - none
 
 Droop-response and power-capping controller
 -------------------------------------------

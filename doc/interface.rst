@@ -166,9 +166,10 @@ Cycle      Phase 0 state  Phase 1 state  Phase 0 PWM  ``o_stage_en[0]``  ``o_sta
 ``t + 2``  isolated       waking         off          0                  1
 =========  =============  =============  ===========  =================  =================
 
-After ``o_stage_en[p]`` rises, ``o_pwm_low[p]`` stays low until ``o_pwm_high[p]`` has been high,
-so a phase never sinks current before it has sourced any. Only the OV crowbar drives the low side
-earlier.
+After ``o_stage_en[p]`` rises, ``o_pwm_low[p]`` stays low until ``o_pwm_high[p]`` has been high.
+Two cases drive the low side earlier: the OV crowbar, and a sink period without a pulse, from its
+first count to its count ``h`` (see `Dead time and timing limits`_). A sink period in which the low
+side turns on this way has no pulse.
 
 Duty trace
 ~~~~~~~~~~
@@ -282,16 +283,16 @@ saturate to the signed 16, 24 and 32-bit ranges, ``>>>`` is an arithmetic shift 
    that enter the history.
 
    * With crossed limits ``y[n] = hi``, and ``e'[n]`` enters.
-   * In a soft start with the preset off whose first sample lies above the committed target (a
-     ramp down from a pre-charge) ``y[n] = min(max(u[n], lo), hi)``, and ``e'[n]`` enters.
-   * A sample is frozen when ``u[n] < lo`` and ``f[n] < 0``, or ``u[n] > hi`` and ``f[n] > 0``.
+   * An output is pinned when ``u[n] > hi`` and ``f[n] > 0``, and either its sample was handed
+     over in soft start or the rail is pinning. Then ``y[n] = hi``, and ``e'[n]`` enters.
+   * An output is frozen when ``u[n] < lo`` and ``f[n] < 0``, or ``u[n] > hi`` and ``f[n] > 0``.
      Then ``y[n] = p[n]``, and 0 enters in place of ``e'[n]``.
    * Otherwise ``y[n] = u[n]`` without a clamp, and ``e'[n]`` enters.
 
-   The choice is made in the hand-over cycle ``h`` of the first sample of the soft start: the
-   preset is off when its ``VIN_GAIN`` acts as 0 (see `Soft-start preset`_), and the sample lies
-   above the committed target when its trimmed code ``v`` is greater than the active
-   ``VTARGET``. It holds for every sample of that soft start, whatever is committed later.
+   The rail starts pinning at a pinned output, or at an output with crossed limits and
+   ``f[n] > 0``, and stops at the next output with ``f[n] <= 0`` and ``u[n] <= hi``, in soft start
+   and in run. Outputs in between that are not pinned take the other rules. The rail is not
+   pinning whenever it does not accept samples.
 
 7. Rescale: at a change of gain the history is rescaled after step 6 with the level ``R`` of
    step 8 and the ratio ``r = r(N'_prev, N'_n)`` from the table below, where ``N' = max(Nd, 1)``
@@ -388,11 +389,11 @@ at that load.
 
 Once the rail has a record of a load, the average learns only from counted duties of samples with
 ``V = 1``. At light load the inductor current turns negative before each rise, so the high side's
-body diode conducts in the dead time before the rise, and the modulators widen a short pulse to
-``MIN_ON`` or skip it below ``SKIP``. The loop then settles at a traced duty well below the no-load
-duty, and an average of it would start added phases too low at a fast add. A valley flag of 1 says
-that every driving phase pulsed in its latest period and kept a clearly positive current before its
-rise, so an average of such samples keeps the level of the last loaded stretch through light load.
+body diode conducts in the dead time before the rise and every pulse delivers more than its width.
+The loop then settles at a traced duty below the no-load duty, and an average of it would start
+added phases too low at a fast add. A valley flag of 1 says that every driving phase pulsed in its
+latest period and kept a clearly positive current before its rise, so an average of such samples
+keeps the level of the last loaded stretch through light load.
 A duty held at ``DMIN`` or ``DMAX`` (a load release frozen at ``DMIN``, say) or raised by boost is
 not the filter's answer, so it is left out. The ramp of a soft start draws a charging current that
 can set ``V`` with no load at all, and the output can still lag the target for a while after run
@@ -444,18 +445,37 @@ sum is the one a zero error would have left. Until the error turns, the duty fol
 0 would have kept only the part of the answer above 0, and the poles would then have carried the
 history up while the output was still high.
 
-A soft start freezes in the same way. A clamp would cut the filter's answer whenever the output
-overtakes the ramp, and the poles would then carry the history up while the output is still above
-the target. The one exception is a ramp down from a pre-charge above the target with the preset
-off. A phase never drives its low side before its first pulse (see `Power stages`_), and that
-history starts at ``DMIN``, so every output below ``lo`` with a negative error would freeze there
-and no pulse would ever let a low side pull an unloaded output down. The clamp lets the negative
-errors enter, and the filter's answer to them gives the first pulses. With a fast ``SLEW`` the
-wound-up history can then overshoot, and a ramp that reaches the target before any negative error
-is taken leaves an unloaded output above the target until a load draws it down. With the preset on
-the first output is ``d0``, whose pulse lets the low side sink from the first period, so a ramp
-down freezes like any other soft start. A rescale in a clamped soft start can leave the history
-outside ``DMIN`` to ``DMAX``, and the next output clamps again as usual.
+A soft start freezes at ``DMIN`` in the same way, a ramp down from a pre-charge included. A clamp
+would cut the filter's answer whenever the output overtakes the ramp, and the poles would then
+carry the history up while the output is still above the target. A ramp down with the preset off
+therefore keeps its history at ``DMIN`` with duty 0 until the output comes down to the target. A
+load draws it down, and with no load the sink periods of a descending rail do (see `Dead time and
+timing limits`_).
+
+Above ``DMAX`` a soft start pins instead of freezing. The target of a soft start keeps rising, so
+a ``DMAX`` that holds the output back is a limit that lasts rather than a transient, and a frozen
+history would keep the level of the first sample it held back, far below the duty applied, with
+zeros in place of the error. Lifting the limit would then make the filter answer the whole error as
+a step from that level. A pinned output keeps ``y = hi`` and the real error in the history. With
+the same error ``E`` in every error term the next partial sum is about
+``hi + (b1 + b2 + b3) * E`` and the output about ``hi + (b0 + b1 + b2 + b3) * E``, above ``hi`` by
+only the integral term, so the history stays at the duty applied. When the limit is lifted, the
+filter adds its integral part to ``hi`` rather than answering a step. The rail stays pinning until
+the error turns, in run too, because the end of the ramp alone pulls a few outputs below ``hi``
+(the filter's answer to the change of slope), and a freeze after them would capture a partial sum
+built from the pinned error terms, far below ``DMIN``. For the same reason a single sample read at
+the target does not end it while the output still lies above ``DMAX``, and crossed limits, which
+enter ``hi`` with the error as a pin does, start it. An excursion above ``DMAX`` that begins in run
+while the rail is not pinning freezes, so a load step, which lifts ``u`` above ``hi`` through the
+``b0`` term, is not cut.
+
+A pin moves only ``y[n]``. When the older outputs lie above ``hi`` (after a commit that lowers
+``DMAX`` while pinning, or a rescale while pinning that spreads the history), the cut reaches the
+a-terms, and because ``a1 + a2 + a3 = 2^20`` the history settles lower by about
+``1 / (1 + a2 + 2 * a3)`` times the cut, about six times with the project's sets, until the
+positive error brings it back. A ``DMAX`` committed in run below the duty of a loaded rail is an
+excursion that begins in run, so it freezes, and lifting that limit later makes the filter answer
+the whole error as a step from the frozen level. Both are limits of the design.
 
 The limits ``DMIN`` and ``DMAX``, the boost settings, ``Nd``, ``V``, ``VIN_GAIN`` (the active
 ``FEEDFORWARD`` field in the hand-over cycle) and whether the rail is in soft start are latched
@@ -574,8 +594,26 @@ rail's on-time ``t`` plus its share trim ``s`` (both with four fraction bits):
   ``k`` is 0 in the first period after the phase starts running and steps by one, modulo 16, at
   every later period start;
 * skip: if ``w`` is below ``SKIP`` the period has no pulse;
-* limits: otherwise ``w = min(max(w, MIN_ON), L - MIN_OFF, 2 * (h - DEAD - 1))`` with ``h = L >> 1``, where the last
-  term lets the low side turn off for the rise inside the period.
+* light load: if ``w`` is at least ``SKIP`` and below ``MIN_ON``, the period has a pulse of
+  ``MIN_ON`` counts or none, so that the phase's high time averages ``w`` over many periods. Each
+  phase keeps a light-load count ``a``. When phase ``p`` starts running, ``a`` starts at
+  ``(bitrev4(p) * MIN_ON) >> 4``, formed with the ``MIN_ON`` of the second cycle before its first
+  count (0 when that cycle is a reset cycle), so that phases that start together skip different
+  periods. At the start of such a period the phase forms ``a + w``. When that is at least ``MIN_ON``
+  the period pulses and ``a`` becomes ``min(a + w - MIN_ON, MIN_ON - 1)``, and otherwise the period
+  has no pulse and ``a`` becomes ``a + w``. A period with any other width leaves ``a`` unchanged.
+  The ``min`` acts only after a commit has lowered ``MIN_ON`` below a count already reached;
+* limits: in a period that pulses, ``w = min(max(w, MIN_ON), L - MIN_OFF, 2 * (h - DEAD - 1))`` with
+  ``h = L >> 1``, where the last term lets the low side turn off for the rise inside the period.
+
+For example, take ``MIN_ON = 16`` and ``w = 10`` on phases 0 and 1, which start running together.
+Phase 0 starts at ``a = 0``, and its periods go skip, pulse, skip, pulse, pulse, skip, pulse,
+pulse, while ``a`` runs 10, 4, 14, 8, 2, 12, 6, 0. Phase 1 starts at ``a = (8 * 16) >> 4 = 8``,
+and its periods go pulse, skip, pulse, pulse, skip, pulse, skip, pulse, while ``a`` runs 2, 12, 6,
+0, 10, 4, 14, 8. Each phase carries 16 counts in five of every eight periods, an average of 10,
+and no period is skipped by both. At light load each pulse still adds the dead time before its
+rise through the high side's body diode, but the delivered high time now grows with ``w`` through
+the whole band.
 
 With ``h = L >> 1``, the high side turns on when ``c`` reaches ``h - ceil(w / 2)`` and off when ``c``
 reaches ``h + floor(w / 2)``, so a pulse is exactly ``w`` counts long. A new duty that arrives
@@ -583,13 +621,17 @@ during a period recomputes ``w`` (with the same ``k``) and moves whichever edges
 When a wider pulse moves a rise whose low side has not yet turned off to a count already passed,
 the low side turns off at once and the rise follows ``DEAD`` cycles later, as long as it stays in
 the first half of the period. A fall moved to a count already passed ends the pulse at once.
-The share trim and the skip decision are taken at the period start and hold for the period. A
-duty that rises during a skipped period therefore releases no pulse before the next period start,
-and a period that started with a pulse keeps it when the duty falls below ``SKIP``. Two cases
-decide again in mid-period. A width of 0 (possible only with ``MIN_ON = 0``) skips at once. A
-period that takes a new ``P`` decides again in its first two counts, and the period moved onto a
-new ``P`` at the boundary (see `Interleaving`_) decides again until the on-time of the new ``P``
-has reached it. Each edge happens at most once per period, so a period has at most one pulse.
+The share trim, the skip decision and the light-load decision are taken at the period start and
+hold for the period. A duty that rises during a skipped period therefore releases no pulse before
+the next period start, and a period that started with a pulse keeps it, at least ``MIN_ON`` wide,
+when the duty falls into the light-load band or below ``SKIP``. The count follows the decision,
+so a pulse that an overcurrent or a fault removes still counts as given. Two cases decide again
+in mid-period. A width of 0 (possible only with ``MIN_ON = 0``) skips at once and leaves ``a`` as
+it is. A period that takes a new ``P`` decides again in its first two counts, and the period
+moved onto a new ``P`` at the boundary (see `Interleaving`_) decides again until the on-time of
+the new ``P`` has reached it. Both decisions on a new ``P`` start over from the count ``a`` had at
+the period start, so ``a`` moves once per period, by the period's last decision. Each edge happens
+at most once per period, so a period has at most one pulse.
 Overcurrent cuts at most one pulse per period and counts at most one event per period, and an
 overcurrent detected in the last cycle of a period acts on the next one. Each raw
 code is compared in its strobe cycle against the phase's state in that cycle.
@@ -618,9 +660,37 @@ deciding cycle is the first one in which the rail is no longer rising is a norma
 soft-start period the pulse is placed as above, but the phase is off between pulses and through a
 skipped period, whatever ``DIODE_EMU`` says. Periods that start in run, in a soft start whose low
 side is released (see `Soft-start release`_), or in a soft start that slews the target down after a
-pre-charge above it, are normal, so a ramp down sinks current at the rate ``T`` sets. Dead time and
+pre-charge above it, are normal, so with the preset on the loop sinks current as ``T`` falls. Dead time and
 the minimum times hold in every period, and the OV crowbar still drives the low side (see
 `Output priority`_).
+
+A rail that is descending (see `Slewing`_) has its output above the target, and at light load its
+periods are mostly skipped. A skipped period that holds the low side on for a whole period builds
+negative current without bound while the frozen compensator history holds the duty at 0, and a
+phase that has not pulsed drives no low side at all, so an unloaded output above its target would
+never come down. Such a rail therefore sinks a bounded charge in each skipped period. A period is
+a sink period when its rail is descending and not rising in the cycle before its first count. This
+is the same cycle that decides a soft-start period, so a period never changes mode in its middle,
+and a rail that is rising keeps its soft-start periods whatever the descending level says. A sink
+period that pulses is a normal period.
+
+In a sink period without a pulse (skipped below ``SKIP`` or by the light-load count), a phase that
+would otherwise be off through the period, because it has not pulsed since it started running or
+because ``DIODE_EMU`` is set, drives its low side from the period's first count until count
+``h = L >> 1`` and is off from ``h`` to the period end. When a pulse of the previous period ends
+in the first counts, the low side turns on ``DEAD`` cycles after its fall instead. A phase that
+would hold low through a skipped period holds low as before. Whether a sink period pulses is
+taken from the skip and light-load decisions of its deciding cycle. A skipped sink period is not
+moved onto a new ``P`` at the boundary (see `Interleaving`_) and does not decide again on one (see
+`Pulse placement`_), so it keeps its length and its skip, and ``a`` stays as its deciding cycle set
+it. A sink period that pulses keeps a normal low side even when a later decision removes its
+pulse.
+
+With a 150 nH inductor, a sink period makes the current of a phase at most
+``Vout * h / (600 MHz * 150 nH)`` more negative, which at 0.85 V is about 1.4 A, 2.8 A and 7.1 A
+per phase at 2 MHz, 1 MHz and 400 kHz. From count ``h`` the current flows back to the input through
+the high side's body diode and reaches zero within about 7% of ``h`` at 12 V, so every sink period
+ends with no current and the next one starts from zero.
 
 Interleaving
 ~~~~~~~~~~~~
@@ -641,8 +711,9 @@ inside a period with the old ``P`` at the boundary finishes that period with the
 the last on-time it had before the boundary, and takes the new ``P`` and the new on-time at its
 own next period start. The commit is seen in the cycle after the boundary, so the period that
 starts at the boundary itself (slot 0) has not begun its pulse yet and runs with the new ``P`` and
-the new on-time. From there it
-moves to its new offset by the rule above. A second commit
+the new on-time. A skipped sink period (see `Dead time and timing limits`_) is the exception,
+because its low side has already begun, and it finishes with the old length like the others.
+From there each phase moves to its new offset by the rule above. A second commit
 that changes ``P`` waits until every phase of the rail has started a period with the present
 ``P``.
 
@@ -715,6 +786,37 @@ The rail is rising in every cycle of soft start before ``h``, and in every cycle
 from ``h`` on in which ``T`` is below the committed target, as long as its low side is not
 released and its active ``VIN_GAIN`` acts as 0 (see `Soft-start release`_). The modulators read this level at each period start.
 
+The rail is descending from the hand-over cycle ``h`` of the first sample that the compensator
+takes in a soft start, when that sample's trimmed code lies above the active ``VTARGET``, until
+the hand-over cycle ``h_e`` of the first later sample taken by the compensator whose trimmed code
+is at or below the active ``VTARGET``. Cycle ``h_e`` itself is no longer descending. The level can
+last into run. The rail is never descending while it does not accept samples (rail off or in
+fault, or protection not normal), so every soft start, a hiccup restart included, decides afresh.
+The level does not depend on ``FEEDFORWARD``, ``SLEW``, ``DIODE_EMU`` or the soft-start release.
+
+The modulators see a registered copy of this level. It is high in cycle ``c`` exactly when the rail
+was descending in cycle ``c - 1`` and is in soft start or run in cycle ``c``, that is, in cycles
+``h + 1`` to ``h_e``, and low from ``h_e + 1``. When the rail stops accepting samples before such a
+sample, the copy is low from the cycle after the first cycle without acceptance. In the first cycle
+of a rail fault it can still be high, but a period decided in that cycle does not drive (see
+`Output priority`_). Like the rising level, it is read in the cycle before each period's first
+count.
+
+Every sample is compared with the ``VTARGET`` active in its own hand-over cycle. A commit is seen
+in the cycle after its boundary, so a commit whose boundary is in cycle ``h - 1`` or earlier is
+used by the first sample, and one whose boundary is in a sample's hand-over cycle or later acts
+from the next sample's compare. A commit neither starts nor ends a descent by itself. When it
+raises ``VTARGET`` to the output voltage or above, the next sample ends the descent, and when it
+lowers ``VTARGET`` the descent lasts until a sample reaches the new value. Without a commit of
+``VTARGET`` after cycle ``h``, ``T`` stays at or above ``VTARGET`` during a descent, so the rail is
+never rising and descending in the same cycle. Cycle ``h`` is never both in any case, because
+rising there needs the first sample below ``VTARGET`` and descending needs it above.
+
+For example, with ``VTARGET = 1200`` and a pre-charge whose first sample reads 1400 (0.7 V) in
+cycle ``h``, the copy is high from ``h + 1``. When the output has fallen and the first sample at or
+below 1200 is handed over in cycle ``h_e``, the copy is low from ``h_e + 1``, whether the rail is
+still in soft start or already in run. A first sample of 1200 or less gives no descent at all.
+
 Soft-start release
 ~~~~~~~~~~~~~~~~~~
 
@@ -727,11 +829,11 @@ hiccup restart included, begins held off. For example, a start from 0 V is relea
 sample, while a pre-charge of 30% of 0.8 V with no load is never released and drives no low side
 before run. The ramp itself is not changed by a release.
 
-With the preset on there is no hold-off at all. A soft start is never rising in a cycle in which
-its active ``VIN_GAIN`` is legal (6711 to 29826), so its periods are normal from the first one and
-each phase switches synchronously from its first high-side pulse, as in run. No phase drives its
-low side before that pulse (see `Power stages`_), and after it a skipped period holds the phase
-low, or off with ``DIODE_EMU`` set, as in run. The preset duty matches ``v / Vin``, so a
+With the preset on there is no hold-off at all. A soft start is never rising in a cycle in which its
+active ``VIN_GAIN`` is legal (6711 to 29826), so its periods are normal from the first one and each
+phase switches synchronously from its first high-side pulse, as in run. No phase drives its low side
+before that pulse outside a sink period (see `Power stages`_), and after it a skipped period holds
+the phase low, or off with ``DIODE_EMU`` set, as in run. The preset duty matches ``v / Vin``, so a
 synchronous phase neither pumps a lightly loaded output up through the body diode nor pulls a
 charged output down. A commit that changes ``VIN_GAIN`` during a soft start changes the mode from
 the next period start (see `Dead time and timing limits`_), and the preset of that soft start only
@@ -1137,12 +1239,16 @@ fast add and ``PHASE_MAX`` shed in one update                                   
                                                                                          starts
 fast add during a hold-off                                                               the hold-off restarts
 first soft-start sample and commit of ``VTARGET``                                        ``T`` is loaded, the steps after it go to the new
-                                                                                         target, and the clamp choice of step 6 compares
-                                                                                         ``v`` with the ``VTARGET`` active in cycle ``h``
+                                                                                         target, and the descending level (see `Slewing`_)
+                                                                                         compares ``v`` with the ``VTARGET`` active in cycle
+                                                                                         ``h``
+sample hand-over during a descent and commit of ``VTARGET``                              the sample compares with the ``VTARGET`` active in its
+                                                                                         hand-over cycle, so a commit whose boundary is that
+                                                                                         cycle acts from the next sample's compare
 sample hand-over and commit of ``FEEDFORWARD``                                           the sample takes the ``VIN_GAIN`` active in its
                                                                                          hand-over cycle, so a commit whose boundary is that
-                                                                                         cycle acts from the next sample (for the preset and
-                                                                                         the clamp choice of step 6, at the next soft start)
+                                                                                         cycle acts from the next sample (for the preset, at
+                                                                                         the next soft start)
 sample hand-over and a change of the driving count in one cycle                          the sample takes the count of that cycle, a phase that
                                                                                          becomes active at the edge ending it is not counted
 change of gain and a frozen output on one sample                                         the output is frozen first and its history then

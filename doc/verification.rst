@@ -33,7 +33,7 @@ output target               0.8 V (1600 codes)
 inductance                  150 nH per phase    plus or minus 10% spread over the phases
 DCR                         0.3 mOhm per phase  plus or minus 10% spread
 stage on-resistance         1 mOhm per phase    plus or minus 10% spread
-diode drop                  0.7 V
+diode drop                  0.7 V               a test can set another
 output capacitance          3 mF per rail
 ESR                         0.2 mOhm
 phase rating                40 A
@@ -78,12 +78,14 @@ add and shed           on request, per watched phase: no second pulse in a perio
                        between ``DEAD + 1`` and half the period less half the width, both from
                        the register mirror and the duty port. A missing pulse is allowed only
                        where a duty in force, with the share-trim bound, could put the width
-                       below ``SKIP``. A waking phase pulses within ``WAKE * 16`` cycles and one
-                       period of its enable rise. A missing pulse counts once the rail hands out
-                       another duty or the phase rises again. If the rail gives no duty for
-                       ``P + P/4 + 64`` cycles it has left soft start or run (crowbar, hiccup or
-                       latch-off), and the pulse is only noted, because the model judges that
-                       fault. A case still open at a reset or at the end of the test fails
+                       below ``SKIP`` or ``MIN_ON``, because a width in the light-load band
+                       pulses only once the phase's count has built up. A waking phase pulses
+                       within ``WAKE * 16`` cycles and one period of its enable rise. A
+                       missing pulse counts once the rail hands out another duty or the phase
+                       rises again. If the rail gives no duty for ``P + P/4 + 64`` cycles it
+                       has left soft start or run (crowbar, hiccup or latch-off), and the pulse
+                       is only noted, because the model judges that fault. A case still open at
+                       a reset or at the end of the test fails
 latency, per rail      every duty has its sample at most 40 cycles earlier, in order
 reset                  PWM, enables, requests, duty strobes, IRQ, PREADY and PSLVERR low from
                        the first edge of reset
@@ -118,10 +120,10 @@ Running the tests
 ``dv/run_top.py <build folder> [--build small|large] [pattern ...]`` builds both testbenches at once
 with Verilator, starts the runs of a build as soon as it is built, longest first by the times the
 last call left in ``times.txt``, compares traces with the model and prints ``N passed, N failed``.
-The list of tests is the ``TESTS`` table of the runner, and ``--list`` prints it. It holds 120
-tests. The large build runs 116 of them and the small build 74, counting the five replays and the
-trace comparisons (two on the large build, one on the small), so a full run reports 190 results from
-187 simulations. A test in that table can be marked as a known issue with a one-line reason
+The list of tests is the ``TESTS`` table of the runner, and ``--list`` prints it. It holds 125
+tests. The large build runs 121 of them and the small build 78, counting the five replays and the
+trace comparisons (two on the large build, one on the small), so a full run reports 199 results from
+196 simulations. A test in that table can be marked as a known issue with a one-line reason
 (``known="..."``). It still runs, is reported as ``KNOWN-FAIL`` and does not fail the run, and when
 it passes the summary names it as a known issue that may be lifted.
 
@@ -459,6 +461,53 @@ soft_start_into_load               large         Rail 0 as in ``load_release_two
                                                  1300 to 1800 codes, with no fault record.
 =================================  ============  ================================================================
 
+Ramp-down and duty-limit tests
+------------------------------
+
+These tests in ``dv/tests/nvr_tests_limits.svh`` bring rail 0 up from reset with every phase on
+it, so ``S`` is the build's phase count, and the coefficient set for ``S`` and the rate in bank 1.
+``OV`` is 1800 with release 1700 and ``UV_COUNT`` is 2. ``PWM_TIMING``, ``VTRIM``, ``BOOST``,
+``HICCUP`` and ``VADC_TIMEOUT`` stay at reset, the voltage ADC answers 2 to 6 cycles after each
+request, and the stages have a 0.5 V body diode. Every setting is committed together with ``EN``.
+
+Each run arms the rail-fault interrupt and must end with it low, ``FAULT_STATUS`` code 0, an empty
+fault log and the rail in run with protection normal. The plant output must stay between the UV
+and OV codes (from run entry on in a start from 0 V) and settle within 1% of ``VTARGET`` within
+60,000 cycles of run entry or of the ``DUTY_LIMIT`` write, staying there for 6,000 cycles. A ramp
+down must also never take the output more than 20 codes (10 mV) above its 0.85 V pre-charge. Both
+bounds are derived in the file. The rail must enter run within 1,000 cycles after the slewed
+target, loaded from the first sample, reaches ``VTARGET``.
+
+=================================  ============  ================================================================
+Test                               Builds        What it checks
+=================================  ============  ================================================================
+preset_off_ramp_down_load          large, small  A 0.85 V pre-charge ramps down with ``VIN_GAIN`` 0 at 2 MHz, two
+                                                 phases driving (``PHASE_CTRL`` 0x00010221). It goes to 1000
+                                                 codes at ``SLEW`` 0x2000 into a 25 mOhm resistor (with a 0.5 V
+                                                 and a 0.7 V diode) and into 40 A, and to 1400 codes at ``SLEW``
+                                                 0x0800 into 40 A and 60 A. ``UV`` is 81.2% of the target.
+preset_off_ramp_down_no_load       large, small  The same without load to 1600 codes, at 1 MHz with ``SLEW`` 0
+                                                 and at 2 MHz with ``SLEW`` 0x2000. The output must come down to
+                                                 the target, although the first ramp takes no negative error
+                                                 in the soft start.
+preset_precharge_no_load_2mhz      large         A 0.85 V pre-charge without load ramps down to 1600 codes with
+                                                 the preset on (``VIN_GAIN`` 11185) and all twelve phases at
+                                                 2 MHz, ``SLEW`` 0x0800 and ``UV`` 1300, with ``DIODE_EMU``
+                                                 clear and set.
+dmax_lift_after_soft_start         large, small  A start from 0 V into 20 A at 1 MHz with every phase driving,
+                                                 ``DMAX`` 2600 and ``UV`` 600. The output is held near 0.45 V
+                                                 into run, and 141,000 cycles after ``EN`` ``DMAX`` goes to
+                                                 16384 with a commit. The output must return to its target
+                                                 inside the window. Runs with ``VIN_GAIN`` 0 and 11185.
+dmax_lift_after_run_limit          large, small  The same start with ``DMAX`` 16384. Once the rail has settled in
+                                                 run, ``DMAX`` goes to 2600 with a commit for 100,000 cycles. The
+                                                 output averaged over the last 40,000 of them must lie below
+                                                 0.476 V (2600 / 65536 of 12 V), which shows that the limit took
+                                                 hold. Then ``DMAX`` goes back to 16384, and the output must
+                                                 return to its target inside the window. Runs with ``VIN_GAIN``
+                                                 0 and 11185.
+=================================  ============  ================================================================
+
 Design-review tests
 -------------------
 
@@ -528,18 +577,20 @@ What the model checks
 ~~~~~~~~~~~~~~~~~~~~~
 
 The compensator is checked bit for bit, from the trim of each raw code through the preset of each
-soft start to the traced duty. The model makes the choice between clamp and freeze of a soft start
-at its first sample, from that sample and the ``VIN_GAIN`` of its hand-over cycle, and applies it
-to every sample of that soft start. It also derives the valley flag of each period average from
-the captures and the rail's ``V`` at each boundary, and a sample takes the ``V`` of the rail current
-whose droop it uses. ``V`` is left open where a phase's enable or isolation changes within three
-cycles of the boundary or its phase state within two, and where the model cannot tell whether a
-period was skipped. Where the specification leaves a sample's bank, droop or driving count open, or
-the model its ``V``, the model keeps every filter state (history, last gain, duty average and its
-record) whose duty matches the traced one (up to 64), because a duty held at a clamp often fits
-several of them, and later duties decide. The update start follows the sample hold rule, so held and
-replaced samples and ``OVERRUN`` are predicted without a window, and every duty must be traced
-exactly 14 or 15 cycles after its update start.
+soft start to the traced duty. Each filter state carries whether the rail is pinning, so an
+excursion above ``DMAX`` that began in soft start is followed into run until the error turns with
+the output at or below ``DMAX``, and the model clears that state with the rest of the history
+whenever the rail stops accepting samples.
+It also derives the valley flag of each period average from the captures and the rail's ``V`` at
+each boundary, and a sample takes the ``V`` of the rail current whose droop it uses. ``V`` is left
+open where a phase's enable or isolation changes within three cycles of the boundary or its phase
+state within two, and where the model does not follow the phase's periods (see below). Where the
+specification leaves a sample's bank, droop or driving count open, or the model its ``V``, the model
+keeps every filter state (history, last gain, pinning state, duty average and its record) whose duty
+matches the traced one (up to 64), because a duty at a limit often fits several of them, and later
+duties decide. The update start follows the sample hold rule, so held and replaced samples and
+``OVERRUN`` are predicted without a window, and every duty must be traced exactly 14 or 15 cycles
+after its update start.
 
 The rail state, the protection state and the commits are predicted from the ports. OV and UV are
 raised in the hand-over cycle of the deciding sample, against the effective window that the model
@@ -556,6 +607,38 @@ Isolation is predicted from the trace alone for every phase fault. The outputs m
 specified cycle, the record must reach the log, and at the end of every cycle in which an isolated
 phase drops its enable, a running rail with a healthy assigned phase must have an enable high.
 
+The model follows the periods of every running phase, because a skipped period writes an average
+of its own (the latest sample at its end, with the flag cleared), and at light load most periods
+are skipped. A phase starts running in the cycle its state turns active, which is the cycle before
+its enable rises in soft start and ``WAKE * 16`` cycles later for an added phase. Its first period
+starts where the master counter next equals its slot offset, and every period after that takes
+its length from the lateness of its start against the offset in force there (interface
+specification, Interleaving). The periods are therefore placed through a re-interleave too. A
+period with no rise is a skipped one. For example, with six phases at ``P = 600`` (a step of 99 counts) and a soft
+start whose first cycle is ``c``, phase 2 starts its first period in cycle ``c + 198`` and phase 0
+in ``c + 600``, because phase 0 is not yet active when the master counter reads 0 in cycle ``c``.
+
+The light-load decision is judged as well. Each phase carries the pairs of dither index ``k`` and
+light-load count ``a`` that its periods so far allow, only ``k = 0`` and
+``a = (bitrev4(p) * MIN_ON) >> 4`` at the first period of phase ``p``. At
+each period start the model forms the width from the on-time of the last traced duty, a share
+trim of 0 and the dither of each ``k``. A width from ``SKIP`` up to ``MIN_ON`` must pulse exactly
+when ``a + w`` reaches ``MIN_ON``, and a period that no pair explains is a mismatch. A width
+outside the band leaves ``a`` as it is and is not judged. While sharing is on, or next to a commit
+of ``PWM_TIMING``, the pairs are opened again rather than judged. For example, at ``w = 10`` with
+``MIN_ON = 16`` phase 0 must skip its first period and pulse in its second, and phase 1, which
+starts at ``a = 8``, must pulse in its first.
+
+Where the model cannot follow a phase, it stops and waits for a pulse centred in the phase's own
+slot in a period of ``P``. From that pulse on it follows the phase again with every pair open, and
+the next periods in the band narrow them. The model stops after a change of ``P`` (for three of the
+longest periods), after an overcurrent before a rise, while a shed decision is open, and where an
+update that it places only to within a few cycles falls next to a period start (see
+`Tolerances`_). It also stops at a pulse that lies off the middle of its placed period without a
+new duty to explain it, although no trace of the top-level tests of either build has one. Until it
+follows the phase again, a phase with no rise for 1.3 periods takes the wide bound of
+`Tolerances`_.
+
 Outside an isolation, the crowbar, a rail fault and an overcurrent cut, every pulse is checked
 against ``MIN_ON``, ``MIN_OFF`` and an exact ``DEAD``, and its width must lie within the on-times in
 force during its period, widened by the share trim bound and one dither count. The low side must
@@ -569,27 +652,55 @@ Model self-checks
 
 ``make test-model`` runs ``dv/model/test_model.py`` and the floating-point reference below, and
 checks that the coefficient files and recorded sequences in ``dv/tests/cases`` match their
-generators. The self-checks, in 28 groups, hold the model to hand calculations from the
+generators. The self-checks, in 30 groups, hold the model to hand calculations from the
 specification.
 
 On the compensator they cover the arithmetic helpers, the preset and its worked example, the freeze
-in run and in soft start, the clamp of a soft start with the choice taken from its first sample,
-crossed limits, the traced duty with boost, the duty average with the limits and boost that keep a
-duty out of it, ``V`` and the record, which only a run sample within 16 codes of the target sets,
-the level ``R``, and every change of driving count with its rescale. A light-load stretch on one
-phase shows that a rail with the record keeps the level of its load for a fast add to twelve phases
-while ``V`` is 0, and follows the light load down without the record or with ``V = 1``. A plain
-writing of the steps of the interface specification (Compensator arithmetic), kept in the test file,
-also runs against the model over 100 random runs of 60 samples, with random limits, counts,
-soft-start choices, boost, ``VIN_GAIN`` and ``V``.
+in run and in soft start, a ramp down from a pre-charge with the preset off, which freezes at
+``DMIN``, and pinning. A soft-start output above ``DMAX`` with a positive error is pinned, and the
+rail goes on pinning into run. Outputs below ``DMAX`` with a positive error keep it pinning, after a
+raised ``DMAX`` and after a rescale that moves the history below ``DMAX``, so the next output above
+``DMAX`` is pinned again. Outputs above a lowered ``DMAX`` with an error of 0 or a negative one
+enter unclamped and keep it pinning too, so the output after them is pinned rather than frozen. The
+first output with an error of 0 or below that lies at or below ``DMAX`` ends it, for example at
+``u = hi``, below ``DMAX`` after a run of such outputs, and in a freeze at ``DMIN``. The next excursion
+in run then freezes, as does one that begins in run while the rail is not pinning, or after a
+soft-start output at ``DMAX`` that was not pinned. They also cover crossed limits, which come ahead
+of pinning, so an output under them is never pinned. Such an output with a positive error starts
+pinning, in run as in soft start and whether ``u`` lies below or above its ``DMAX``, and the next
+output above ``DMAX`` is pinned. With an error of 0 or below it starts nothing, and while the rail
+is pinning it ends the pinning only when ``u`` lies at or below its own ``DMAX``. The checks also
+cover a rescale while pinning that leaves the history above ``DMAX``, the clear of the pinning
+state, the traced duty with boost, the duty average with the limits and boost that keep a duty out
+of it, ``V`` and the record, which only a run sample within 16 codes of the target sets, the level
+``R``, and every change of driving count with its rescale. A light-load stretch on one phase shows
+that a rail with the record keeps the level of its load for a fast add to twelve phases while ``V``
+is 0, and follows the light load down without the record or with ``V = 1``. A plain writing of the
+steps of the interface specification (Compensator arithmetic), kept in the test file, also runs
+against the model over 100 random runs of 60 samples, with random limits, counts, soft-start flags,
+boost, ``VIN_GAIN`` and ``V``, and over 100 runs of 30 samples in which a soft start under a
+``DMAX`` below its level lags its ramp, so that the rail goes on pinning into run, falls below
+``DMAX`` there while still pinning and stops pinning when the error turns below it. A third set of 100
+runs of 24 samples pins a soft start under a fixed lag and lowers ``DMAX`` in run, with samples that
+read the target or a few codes past it. Across the three sets, crossed limits with a positive error
+must start pinning, outputs above ``DMAX`` with an error of 0 or below must keep it, and a pin must
+follow such an output, each more than ten times.
 
 On the trace side they replay short synthetic traces: a clean one that must pass and altered ones
-that must fail, held and replaced samples, register read-back and refusals, the add and shed rule,
-dead phases, skipped periods, the droop timing, the end of a trace and the rail sequencing. The
-lowest phase keeps slot 0 and offset 0 at any ``N``, so its skipped periods are also placed after a
-higher phase has been shed, and a rail current one off there must be found. The valley flags are
-checked on a small-build rail with low valleys and clipped and skipped periods, against a
-hand-worked ``V`` per boundary. The self-checks give 297 passed and 0 failed.
+that must fail, a soft-start excursion pinned into run against a freeze at run entry, a run
+output below a raised ``DMAX`` while pinning against a freeze of the next output, held and
+replaced samples, register read-back and refusals, the add and shed rule, dead phases, skipped
+periods, the droop timing, the end of a trace and the rail sequencing. The lowest phase keeps slot 0
+and offset 0 at any ``N``, so its skipped periods are also placed after a higher phase has been
+shed, and a rail current one off there must be found. The valley flags are checked on a small-build
+rail with low valleys and clipped and skipped periods, against a hand-worked ``V`` per boundary. The
+light-load decision is held to the worked example of the interface specification (Pulse
+placement), to the dither of a fractional width and to a lowered ``MIN_ON``. Two small-build rails
+at ``w = 10`` pulse by that rule, with rail currents worked out in the test from the captures. In
+the first every phase is placed from its first period in soft start, and in the second phase 3 is
+isolated, so phase 1 runs one period of 650 counts and phase 2 one of 700. A rail current one off
+must be found in each, and so must a pulse moved into a period that the count does not allow. The
+self-checks give 361 passed and 0 failed.
 
 Tolerances
 ~~~~~~~~~~
@@ -619,16 +730,25 @@ period average timing            an average whose peak was strobed 4 to 21 cycle
 telemetry timing                 a boundary's ``TELEM_I`` update may land 3 to 8 cycles after
                                  it, because the specification counts 3 cycles from the boundary
                                  while the rail current it averages is ready only 4 cycles after it
-skipped periods                  the model places the ends of skipped periods only for a phase
-                                 whose last pulse is centred in its own slot and whose rail has
-                                 not changed ``N`` or ``P`` for three long periods, and takes each
-                                 of their averages from the samples around that end. The lowest
-                                 phase keeps offset 0 at any ``N``, so for it only a change of
-                                 ``P`` or of a lower phase counts. Any other
-                                 phase with no rise for 1.3 periods, or one held off by a crowbar
-                                 or a rail fault, gets an average bounded by the unclipped codes
-                                 it strobed since its last rise, and a decision the bounds leave
-                                 open is taken from the enable edges
+skipped periods                  a placed skipped period gets an average bounded by the samples
+                                 strobed within the conversion latency plus 2 cycles of its end
+                                 and by the last sample before them, because the specification
+                                 does not say whether the latest sample is the latest strobed or
+                                 the latest taken. A phase whose periods the model does not follow and that
+                                 has not risen for 1.3 periods, or one held off by a crowbar or a
+                                 rail fault, gets an average bounded by the unclipped codes it
+                                 strobed since its last rise or enable rise, and a decision the
+                                 bounds leave open is taken from the enable edges
+period starts                    an update that the model places in cycle ``t`` may move the
+                                 offsets seen at a period start from ``t - 2`` to ``t + 14``, and
+                                 a wake may end from 3 cycles before to 2 cycles after the enable
+                                 rise plus ``WAKE * 16``, because the model knows those cycles
+                                 only that closely. The model stops following a phase whose
+                                 period start falls in such a window
+light-load on-time               a duty traced from 8 cycles before a period start to 2 cycles
+                                 after it may or may not set that period's width, because the
+                                 specification does not give the delay from the duty trace to the
+                                 modulators
 wake end and shed end            a waking phase counts in ``Nd`` 0 to 3 cycles after its wake
                                  time ends, and a shedding phase leaves it from one cycle before
                                  to two cycles after its enable falls, because the model does not
@@ -660,6 +780,11 @@ second change of ``P``           a commit that changes ``P`` again within ``P + 
 Known weaknesses
 ~~~~~~~~~~~~~~~~
 
+* The model forms a phase's first light-load count from the ``MIN_ON`` active when its enable
+  rises, while the specification takes the ``MIN_ON`` of the second cycle before its first count.
+  The two differ only for a phase that is added and sees a commit of ``PWM_TIMING`` during its
+  wake, which no test does, and then the model could judge its first periods wrongly.
+
 * The specification does not name the cycle in which an OV or UV sample raises its fault. The
   model raises it in the hand-over cycle of the sample, the cycle in which the specification
   decides whether the compensator takes it.
@@ -684,10 +809,14 @@ Known weaknesses
 * The lone-clipped rule and ``Nd`` take the end of a wake from ``WAKE``, and a peer whose skipped
   period may have ended leaves the rule open. A dead-phase isolation in that case is accepted.
 * The add and shed monitor allows a missing pulse wherever the lowest duty since the last rise
-  could put the width below ``SKIP``. The specification takes the skip decision at the period
-  start, which the monitor can place only to within ``P/4``, so a pulse lost in a period that
-  started with a wide duty goes unreported when the duty drops below ``SKIP`` later. The model does
-  not judge the skip decision either.
+  could put the width below ``SKIP`` or ``MIN_ON``. The specification takes the skip and
+  light-load decisions at the period start, which the monitor can place only to within ``P/4``, so
+  a pulse lost in a period that started with a wide duty goes unreported when the duty drops
+  later. The monitor does not follow the light-load count, so it accepts any run of missing pulses
+  in the band, and while a commit is open it takes the lower ``MIN_ON`` of the two copies. The
+  model judges the light-load decision only in the band and only while sharing is off, so it does
+  not report a pulse lost in a period whose width is below ``SKIP`` either. The ``nvr_dpwm`` unit
+  testbench checks every decision.
 * ``V`` is not in the trace, so the model judges the valley flags only through the duty average,
   which shows in a duty only at a change of gain without a legal ``VIN_GAIN``. A wrong flag in a
   rail that keeps its driving count or has a legal ``VIN_GAIN`` goes unreported at the top level.
@@ -714,10 +843,12 @@ outputs are exercised, and there the rescaled histories are held to the referenc
 duties.
 
 In every run that starts with a preset, on or off, the first 50 outputs are handed over in soft
-start. Two further starts commit ``VTARGET`` 100 codes below the recorded target, so that the first
-sample lies above it, as in a ramp down from a pre-charge. With the preset on, those soft-start
-outputs must freeze like any others, and with the preset off (``VIN_GAIN`` 0) the reference clamps
-them, as the fixed-point model does.
+start. Two further starts, one with the preset on and one with it off (``VIN_GAIN`` 0), keep
+``DMAX`` at 15/16 of the first sample's duty at 12 V for the first 80 outputs and then restore it,
+so that soft-start outputs above it are pinned and the rail goes on pinning into run. The reference
+pins an output above ``DMAX`` with a positive error when it was handed over in soft start or when
+the fixed-point rail is pinning, because it takes the rest of its state from the fixed-point model
+too.
 
 The reference also keeps a duty average of its own. It starts from ``d0`` and learns from its own
 duties that count (limits not crossed, ``u`` between them and no boost) under the rule of the
@@ -728,9 +859,9 @@ within 2^-12 of ``DMIN`` or ``DMAX``, rounding can decide either way whether the
 there the reference takes whichever decision lies nearer the fixed-point average and record.
 
 Where the floating-point output lies within 2^-12 of ``DMIN`` or ``DMAX`` in the direction of its
-error, outside a clamped soft start, the reference accepts the frozen and the unfrozen history
-alike, because the fixed-point rounding can decide the freeze either way there. It counts how many
-outputs were decided the other way, and every other output is held to the bound.
+error, the reference accepts the frozen or pinned history and the unclamped one alike, because the
+fixed-point rounding can decide either way there. It counts how many outputs were decided the
+other way, and every other output is held to the bound.
 
 The script prints one line per sequence, start and count, with four decimals, and the totals. The
 five sequences, seven starts and three counts (12, 4 and changing) give 105 runs of 1,400 outputs,
@@ -740,19 +871,19 @@ largest deviations:
 =================  ========================  =====================  =====================
 Value              Bound                     Fixed ``N``            ``N`` changing
 =================  ========================  =====================  =====================
-duty               2^-12                     0.0625 x 2^-12         0.0634 x 2^-12
+duty               2^-12                     0.0625 x 2^-12         0.0635 x 2^-12
 history ``y[n]``   2^-12                     0.0000 x 2^-12         0.0015 x 2^-12
 rescaled outputs   2^-12                     0.0000 x 2^-12         0.3119 x 2^-12
 rescaled errors    half an LSB of ``e'``     0.0000 LSB of ``e'``   0.5000 LSB of ``e'``
-duty average       2^-12                     0.0395 x 2^-12         0.0396 x 2^-12
+duty average       2^-12                     0.0400 x 2^-12         0.0396 x 2^-12
 =================  ========================  =====================  =====================
 
 At a fixed ``N`` the duty is off by at most one LSB of the 16-bit duty (0.0625 x 2^-12). The
 rescaled errors reach their bound, which is the rounding of the rescale itself. Over all runs
-42,938 outputs were frozen and 74 soft-start outputs were clamped, all of them in the ramp downs
-with the preset off. 465 freezes fell within 2^-12 of a limit, and none of them was decided the
-other way in fixed point. Of the duties, 4,175 had ``u`` within 2^-12 of a limit, and for none of
-them did the reference take the other decision on the count.
+20,964 outputs were frozen and 4,842 were pinned, 3,638 of them in run. 3,670 freezes and pins
+fell within 2^-12 of a limit, and 1 of them was decided the other way in fixed point. Of the duties,
+6,295 had ``u`` within 2^-12 of a limit, and for 15 of them the reference took the other decision
+on the count.
 
 Recorded sequences
 ------------------
@@ -959,19 +1090,17 @@ drives it in that cycle. A rail current event (``EV_CURRENT``) carries the curre
 valley flag ``V``, which drive ``i_rail_current`` and ``i_rail_valley`` with
 ``i_rail_current_valid``. An ``EV_VTARGET`` event sets the rail's committed target and always comes
 with a commit in the same cycle. The committed target is 0 until a segment sets it. The generator
-counts the 56 cases of the history rule and the duty average that the expected outputs reach
+counts the 68 cases of the history rule and the duty average that the expected outputs reach
 (``RULE_CASES``), and it fails when a run leaves one of them unreached.
 
 The stimulus covers two recorded sequences on rail 0 with droop, boost on rail 1, bank swaps with
 the old bank overwritten as soon as it is free, period commits, a fault with a sample that must
 produce no duty, a new soft start, and bursts of held or replaced samples. In these replays ``V`` is
-set at seven boundaries in ten. Rail 0 keeps its committed target at 0 until the soft-start segments
-below, so its soft starts with the preset off clamp, and the windup sequence, which never leaves
-soft start, reaches both limits under the clamp. Rail 1 commits 4095, above its first sample, so its
-soft starts freeze. In the ``boost_at_dmin`` segment rail 0 soft-starts from 0 V on the six-phase
-set with droop on, and the output runs above a slow ramp for about 130 samples, so boost holds the
-duty at ``DMIN`` while the droop keeps moving. Its first sample lies at the committed target, so the
-history freezes below ``DMIN`` as in any rising soft start.
+set at seven boundaries in ten. The windup sequence never leaves soft start, so every output above
+``DMAX`` with a positive error is pinned. In the
+``boost_at_dmin`` segment rail 0 soft-starts from 0 V on the six-phase set with droop on, and the
+output runs above a slow ramp for about 130 samples, so boost holds the duty at ``DMIN`` while the
+droop keeps moving, and the history freezes below ``DMIN`` as in any soft start.
 
 Both rails then run the soft starts of ``PRESET_CASES``, six samples each, with the first sample in
 the rail's own slot or in the other one: ``VIN_GAIN`` for 12 V and 6 V, 0 with ``DMIN`` 1000, both
@@ -992,19 +1121,44 @@ sample waits in the hold and to values outside the legal range, with a droop tha
 below 0 at a change to twelve phases. A segment of 145 samples then has driving counts that follow
 one another in every ordered pair of 1 to 12, so every entry of the ratio table is read at a change.
 
-Five scripted soft starts, each from a fault, drive the choice between clamp and freeze:
+Eleven scripted soft starts, each from a fault, drive the freeze and pinning in soft start and
+across the entry to run:
 
 * a rising ramp with the preset on that lags and then overtakes the target, with ``DMAX`` lowered
-  and raised between samples and ``T`` reaching ``VTARGET`` and one code above it, which freezes
-* a ramp down from a pre-charge with the preset off, which clamps at ``DMIN`` and then at a lowered
-  ``DMAX`` under a load step
-* the same ramp down with the preset on, which freezes at both limits, and whose output above a
-  lowered ``DMAX`` with the error pointing back enters unclamped
-* a soft start whose ``VIN_GAIN`` is taken to 0 in the cycle before its first sample, so that it
-  clamps, and which keeps clamping after ``VTARGET`` is committed above its first sample during the
-  first update, after ``VIN_GAIN`` is made legal and after a change of ``Nd``
-* a first sample equal to a ``VTARGET`` committed in the cycle before it, with the preset off, which
-  freezes and keeps freezing once ``VTARGET`` is lowered below it
+  and raised between samples and ``T`` reaching ``VTARGET`` and one code above it, which is
+  pinned above ``DMAX`` and freezes below ``DMIN``
+* a ramp down from a pre-charge with the preset off, which freezes at ``DMIN`` and is then pinned
+  at a lowered ``DMAX`` under a load step
+* the same ramp down with the preset on, which freezes at ``DMIN`` and is pinned at ``DMAX``, and
+  whose output above a lowered ``DMAX`` with the error pointing back enters unclamped
+* a soft start whose ``VIN_GAIN`` is taken to 0 in the cycle before its first sample, so that its
+  ramp down freezes at ``DMIN``, with ``VTARGET`` committed above its first sample during the first
+  update, ``VIN_GAIN`` made legal and a change of ``Nd``
+* a first sample equal to a ``VTARGET`` committed in the cycle before it, with the preset off and
+  ``VTARGET`` later lowered below it
+* a start under a ``DMAX`` below its preset that lags its ramp by 20 more codes every sample,
+  pinned from its second output into run and through a change of ``Nd`` there. When the ramp stops
+  the outputs fall below ``DMAX`` with the error still positive, so the rail goes on pinning and a
+  load step in run is pinned again. ``DMAX`` is then raised, so that the next duty shows the pinned
+  history, and an error of 0 ends the pinning
+* the same ramp with ``DMIN`` raised above ``DMAX`` for the last soft-start sample, whose output
+  takes crossed limits and is not pinned, while its positive error keeps the rail pinning into run.
+  A sample above the target then ends the pinning with a freeze at ``DMIN``, and a later run
+  excursion above ``DMAX`` freezes, which the next duty shows under a raised ``DMAX``
+* a soft start inside the limits whose last soft-start sample, 10 codes low, has ``DMIN`` raised
+  above ``DMAX``. Its positive error starts pinning, so the first run output above ``DMAX`` is
+  pinned, and the next duty shows it under a raised ``DMAX``
+* the same crossed limits on a run sample of a rail that is not pinning
+* a start pinned under a lag of 3 codes into run, with ``DMAX`` lowered by 0x100 for a sample read at
+  the target. That output still lies above the new ``DMAX``, so the rail goes on pinning, the next
+  output is pinned and the duty after it, under a raised ``DMAX``, shows the pinned history
+* the same with ``DMAX`` lowered by 0x200 and a sample 2 codes past the target
+
+The committed target plays no part in the history rule, so the ``VTARGET`` commits of these
+scripts must leave the duties as the model gives them. The clear of the pinning state is not
+driven, because no port shows it. The first output of every soft start has ``e[0] = -D``, which is
+0 or negative, and with the positive ``b0`` of the project's sets its output lies at or below ``Y0``,
+which is at most ``hi``, so it ends the pinning state whatever came before.
 
 Four more soft starts run on an integrator in bank 1 and drive the duty average. ``VIN_GAIN`` is
 legal at most for the first sample, so every rescale is about ``A`` and shows it in the duty. A
@@ -1050,19 +1204,60 @@ soft       a period whose first count follows a cycle with ``i_soft_rising`` hig
            no low side, pulsed or skipped, with and without diode emulation, tried with
            the level falling in the cycle before a period and in its first cycle, and
            the crowbar drives low in a rising soft start
+density    the light-load band at ``MIN_ON`` and ``SKIP`` of 16 and 4, 24 and 2, 9 and 9
+           (an empty band), 12 and 0, and 32 and 4, with and without a fraction,
+           ``MIN_ON`` lowered below counts already reached, ``P`` of 1500, 300 and 600
+           committed inside the band, an on-time change in the first counts of a
+           new-``P`` period, and a start of all twelve phases
+sink       ``i_descending`` high in soft start and in run, before and after the first
+           pulse, with widths below ``SKIP``, in the band and above it, with diode
+           emulation set and clear. The level falls and rises in the cycle before a
+           period of phase 0, in its first count and a few cycles away, and is high
+           together with ``i_soft_rising``
 =========  =========================================================================
 
 Over the whole log the checker also takes the skip decision from the on-time in force at each
 period start and checks that no low side turns on after an enable rise before the first pulse,
-except in the crowbar. At every change of a phase state input it checks the stage enable of that
-cycle and the next, leaving out changes next to a cycle in which the rail is off or in the
-crowbar. An isolated phase must have its PWM off in the cycle after its isolation input rises and
+except in the crowbar and in a sink period (see below). At every change of a phase state input
+it checks the stage enable of that cycle and the next, leaving out changes next to a cycle in which
+the rail is off or in the crowbar. An isolated phase must have its PWM off in the cycle after its isolation input rises and
 its enable low from the cycle after that, and a shed phase its PWM off in the cycle after
 ``shed_done``. The testbench drives each state input from a register, as ``nvr_phase`` does.
 
-The checker accepts two readings on purpose. A phase that misses its offset by exactly ``P / 2``
+The checker follows the light-load count ``a`` of every phase from each start, where it must be
+``(bitrev4(p) * MIN_ON) >> 4`` with the dither index at 0. For phase 5 at ``MIN_ON = 16``, say, the
+count starts at 10, so a width of 10 pulses in the first period. Every period then decides from the
+count, the width with its dither bit and the settings of its deciding cycle, and the pulse seen and
+the skipped flag of ``o_phase_start`` must match. A count that would reach ``MIN_ON`` or more after
+a lowered ``MIN_ON`` must be held at ``MIN_ON - 1``. Where the on-time or a trim changes within nine
+cycles of a decision, every value that may have been taken is tried, and the counts that agree with
+the pulse seen are kept. A period that takes a new ``P`` decides again in its first counts, so the
+on-times of those counts are tried as well, always from the count at the period start. The period
+that starts at the boundary of the commit must decide with the on-time of the new ``P``. A decision
+that no count explains fails, and the count is then unknown until the pulses narrow it down again.
+A rail fault or crowbar leaves the count unknown until the phase starts again. The run fails unless
+each of the following is decided with a single count at least once: a pulse and a skip in the band,
+a start value that decides differently from 0, a held count, a new-``P`` period in the band and
+the boundary period of such a commit. The band must also be reached at three or more pairs of
+``MIN_ON`` and ``SKIP``.
+
+A period whose deciding cycle has ``i_descending`` high and ``i_soft_rising`` low is a sink period.
+When it has no pulse, a phase that has not pulsed since its enable rose, or any phase with diode
+emulation set, must drive low from the first count (or ``DEAD`` after a fall that lies in that
+period) up to ``h = L >> 1`` and be off from ``h`` to the end of the period. A phase that has pulsed
+with diode emulation clear must hold low through the period. A sink period that pulses is checked as
+a normal one. A period decided with both levels high must drive no low side, and a normal period
+next to a change of ``i_descending`` must keep its mode to the end. Besides the crowbar, this is
+the only place where a low side may come before the first pulse. The checker prints how often it
+saw each of its 14 sink cases, and every case must be seen.
+
+The checker accepts three readings on purpose. A phase that misses its offset by exactly ``P / 2``
 may lengthen or shorten its period. After a commit that raises ``MIN_OFF`` the first rise may wait
-to keep the new minimum, with the fall at its place or moved to keep the width.
+to keep the new minimum, with the fall at its place or moved to keep the width. A commit of the
+timing fields between the start of a period and its fall may act on the edges still ahead, so such
+a pulse may take the limits of either setting, or keep its rise and end ``MIN_ON`` after it for a
+raised ``MIN_ON``. The specification does not say when such a commit reaches a period in progress.
+Periods with a commit inside are left out of the sink checks for the same reason.
 
 Proofs
 ------
@@ -1070,17 +1265,20 @@ Proofs
 ``make formal`` runs every job in ``dv/formal`` with SymbiYosys, one task per process, and fails on
 any result but a pass. A time-out (20 minutes per task) or an undecided proof is a failure. Every
 input of a harness is free and may change in any cycle unless stated. Proofs with abc pdr and
-k-induction are unbounded. Two tasks are bounded, and ``make formal`` prints their depths:
-``nvr_phase_bmc`` (24 cycles, beside the unbounded ``nvr_phase_prove``) and ``nvr_sense_volt_prove``
-(24 cycles, run in BMC mode despite its name). Two tasks are covers of a fixed depth:
-``nvr_ctrl_cover`` (30 cycles, commits, period changes and refusals reachable) and
-``nvr_sense_volt_cover`` (24 cycles, a voltage ADC timeout while the crowbar holds the rail). The
-12 jobs give 21 tasks.
+k-induction are unbounded. Three tasks are bounded, and ``make formal`` prints their depths:
+``nvr_phase_bmc`` (24 cycles, beside the unbounded ``nvr_phase_prove``), ``nvr_sense_volt_prove``
+(24 cycles, run in BMC mode despite its name) and ``nvr_dpwm_sink_half`` (40 cycles). Two tasks are
+covers of a fixed depth: ``nvr_ctrl_cover`` (30 cycles, commits, period changes, refusals and a
+descent into run reachable) and ``nvr_sense_volt_cover`` (24 cycles, a voltage ADC timeout while the
+crowbar holds the rail). The 12 jobs give 23 tasks.
 
 The nvr_dpwm proof limits the period to 63 counts and ``MIN_ON``, ``MIN_OFF`` and ``DEAD`` to 15, and
 runs one property per task. The modulators count the same way at any period, and at full width
 with all properties in one job the proof took 8 to 13 minutes, against about 10 seconds per task
-split like this.
+split like this. The one exception is sink_half, the end of a sink period's low side at half the
+period. Its harness can tell the period length only at the period end, and PDR found no invariant
+linking its own count to the modulator's counters in runs of about ten minutes, so that task is
+bounded. At depth 40 it takes under a minute and reaches the ends of sink periods of up to about 30 counts.
 
 Every property that the requirements name is proved by the jobs below and is also a concurrent
 assertion in the RTL, so every simulation checks it too. The assertions were compared with the
@@ -1110,24 +1308,30 @@ register commits are atomic        ``nvr_ctrl``,                1 and 2 rails,  
                                                                 depth 8
 =================================  ===========================  ===================  =========================================
 
-The harnesses differ from the RTL assertions in two details. The nvr_dpwm harness exempts a pulse
-from the minimum on-time when an input forces it off (an overcurrent cut, isolation, a phase that
-is not active or shedding, or a rail that does not drive), where the RTL assertion names the
+The harnesses differ from the RTL assertions in three details. The nvr_dpwm harness exempts a pulse
+from the minimum on-time when an input forces it off (an overcurrent cut, isolation, a phase that is
+not active or shedding, or a rail that does not drive), where the RTL assertion names the
 modulator's own drive condition. Because the phase-state inputs are free, it counts a pulse as
-forced off when the next state leaves the active and shedding states, which is where the enable
-cuts it. The nvr_comp harness states the specification's worst bounds itself (duty 15 cycles and
-last issue 16 cycles after a start) rather than taking them from ``nvr_comp_pkg``, so a change of
-the pipeline depth must be made in both.
+forced off when the next state leaves the active and shedding states, which is where the enable cuts
+it. It also takes a sink period's mode from the descending and rising inputs of the cycle before the
+period's first count, and since a period's length is known only at its end, it checks the latest
+early low side of a period against half that length when the next period starts. A period that a
+stop cuts short is therefore not checked for its half. The RTL assertion reads the length from the
+modulator's own count. The nvr_comp harness states the specification's worst bounds itself (duty 15
+cycles and last issue 16 cycles after a start) rather than taking them from ``nvr_comp_pkg``, so a
+change of the pipeline depth must be made in both.
 
 The other jobs prove more. All of them are unbounded (abc pdr, or k-induction for ``nvr_ctrl``)
-except ``nvr_sense_volt``.
+except ``nvr_sense_volt`` and the sink_half task of ``nvr_dpwm``.
 
 =====================  ==========================================================  ==================
 Job                    Property                                                    Size
 =====================  ==========================================================  ==================
-``nvr_dpwm``           first_pulse: after the enable rises, no low side before     1 rail, 2 phases
-                       the first pulse except in the crowbar (also
-                       ``a_low_after_pulse`` in ``nvr_dpwm_phase``)
+``nvr_dpwm``           first_pulse, sink_pulse, sink_half: after the enable        1 rail, 2 phases
+                       rises, no low side before the first pulse except in the
+                       crowbar and in the first half of a sink period, which
+                       then has no pulse (also ``a_low_after_pulse`` and
+                       ``a_sink_no_pulse`` in ``nvr_dpwm_phase``)
 ``nvr_comp``,          every MAC request comes from the slot's owner, products     2 rails and 1 rail
 ``nvr_comp_small``     return to their rail exactly five cycles later, with the
                        driving count and all data free
@@ -1150,7 +1354,8 @@ Job                    Property                                                 
                        between soft start, run and the crowbar, the first request  at 24
                        times out exactly in cycle ``R + T + 1`` and never before
 ``nvr_ctrl``           the phase-to-rail map stays zero, which the mutant proofs   1 rail
-                       rely on
+                       rely on, and the descending level follows a reference
+                       built from the ports (``p_descending``)
 =====================  ==========================================================  ==================
 
 Mutants
