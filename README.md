@@ -46,12 +46,15 @@ in its own section below.
   change of that number rescales the filter history about the no-load duty from
   `FEEDFORWARD.VIN_GAIN`, or without it about an average of the duty under load, so the rail's
   drive carries on unchanged. An output beyond `DMIN` or `DMAX` whose error points further out
-  freezes the history instead of clamping it, in run and in soft start, so no transient is cut.
-  Only a soft start with the preset off whose first sample lies above `VTARGET` keeps the clamp.
+  freezes the history instead of clamping it, so no transient is cut. A `DMAX` that holds the
+  output back from the soft start on pins the history at `DMAX` with the real error until the
+  error turns, so lifting it adds only the integral term.
   Coefficient sets for each sample count S and switching frequency are in `dv/tests/cases`.
 - Dual-edge modulators with four-bit dither (1/9600 average resolution at 1 MHz), minimum on and
   off times, dead time, three-state outputs, light-load pulse skipping with diode emulation, and a
-  switching frequency from 400 kHz to 2 MHz.
+  switching frequency from 400 kHz to 2 MHz. A width between `SKIP` and `MIN_ON` gives `MIN_ON`
+  pulses in just enough periods to average it, so the delivered on-time keeps following the duty
+  at light load.
 - Proportional-plus-integral current balancing with bounded trims and optional temperature
   weighting.
 - Phase add sized by the rail current, a fast add of every healthy phase on a large error with a
@@ -61,7 +64,10 @@ in its own section below.
   input-voltage gain `FEEDFORWARD.VIN_GAIN` (6711 to 29826), the compensator history is preset to
   the duty `Vout / Vin` of the first sample and every phase switches synchronously from its first
   pulse. Without it no low side is driven while the ramp rises, and a start whose output reads
-  discharged (32 mV or less) switches both sides as in run.
+  discharged (32 mV or less) switches both sides as in run. A start above `VTARGET` descends: until
+  a sample reaches the target, a phase that has not pulsed yet or has `DIODE_EMU` set pulls the
+  output down in the first half of each skipped period, with a current that returns to zero in
+  every period.
 - Phase overcurrent cut, stage faults, dead-phase isolation (ripple, or a current clipped alone
   for a period while the peers carry current), ADC-timeout isolation, rail OV crowbar ended by a
   release sample or a voltage-ADC timeout, UV, hiccup or latch-off, and a 16-entry time-stamped
@@ -118,68 +124,68 @@ for `make gls`, and for `make synth`, `area`, `pnr` and `gls` the OpenROAD flow 
 ## Measured results
 
 Each figure names the make target that measured it. The test, coverage, proof and mutant figures
-come from one run of `bash .ci/run` on a clean clone of commit bb476ff. The synthesis, area,
-layout and gate-level figures come from the RTL, constraints and flow configuration of commit
-516ca5b, which the commits after it leave unchanged (they change documents, tests, the mutant
-table, the reason given for one known failure and this README). Targets are those of the requirements, except the cell
-estimates, the loop margins and the CI times, which come from the project's plan.
+come from one run of `bash .ci/run` on a clean clone of commit 69f19cd. The synthesis, area,
+layout and gate-level figures come from commit b9aff23, the last commit that changes RTL; the
+commits after it change tests, documents and this README, and no constraint or flow file has
+changed. Targets are those of the requirements, except the cell estimates, the loop margins and
+the CI times, which come from the project's plan.
 
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint, both builds | no warning, every waiver with a reason | no warning from Verilator `-Wall` or slang, every RTL file in Verible's format | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Sense-to-duty latency, worst over every sample of every top-level test | 40 cycles | 19 cycles in every test but `irq_events`, which holds a sample behind another on purpose and sees 34 (the specification's bound for a held sample), and `restart_droop_boundary`, which sees 33. 18 to 19 in the model's comparison, 33 for the held sample of `irq_events` | `make coverage` (its test run) |
-| Rail isolation, rail 0 with rail 1 busy against rail 1 idle | bit-identical duties | 21,548 rail-0 trace lines identical | `make coverage` (`rail_isolation_bit_exact`) |
-| Current sharing, worst phase from the rail mean after settling, every sharing test | 3% of rating | 0.79% (`sharing_phase_counts`, six phases at 144 A) | `make coverage` (`sharing_*`) |
+| Rail isolation, rail 0 with rail 1 busy against rail 1 idle | bit-identical duties | 21,532 rail-0 trace lines identical | `make coverage` (`rail_isolation_bit_exact`) |
+| Current sharing, worst phase from the rail mean after settling, every sharing test | 3% of rating | 0.83% (`sharing_400k`, 120 A at 400 kHz) | `make coverage` (`sharing_*`) |
 | Phase loss, stage fault and dead phase | off within two periods, the rest re-interleaved within four, rail inside its window, no drive until cleared | every bound held in `phase_loss_stage_fault`, `phase_loss_dead_phase`, `dead_phase_points_of_period` and `shed_and_phase_loss_four`. The tests check the bounds and print no time | `make coverage` (`phase_loss_*`, `dead_phase_*`) |
 | Shedding, load ramped down and up | count follows the hysteresis, no double or missing pulse | `shedding_ramp` passes with the add and shed monitor on | `make coverage` (`shedding_ramp`) |
 | Duty of the RTL against the bit-exact model | every duty identical | every duty identical in every model-checked test that passed, the recorded sequences replayed included | `make coverage` (its test run) |
-| Duty and duty average against the SciPy float reference, every recorded sequence, at N of 12, 4 and changing, from a zero and a preset start, in ramp downs with the preset on and off, with two altered coefficient sets and with `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N and 0.0634 x 2^-12 with N changing, 0.0015 x 2^-12 for the history, 0.312 x 2^-12 for the rescaled outputs, half an LSB of e' for the rescaled errors and 0.0396 x 2^-12 for the duty average, 735,000 checks. 465 freezes and 4,175 counted or uncounted duties fell within the tolerance of a limit, none decided the other way in fixed point | `make test` (`test-model`) |
+| Duty and duty average against the SciPy float reference, every recorded sequence, at N of 12, 4 and changing, from a zero and a preset start, with `DMAX` pinning the starts, with two altered coefficient sets and with `DMIN` above 0 | 2^-12 of full scale | 0.0625 x 2^-12 at a fixed N and 0.0635 x 2^-12 with N changing, 0.0015 x 2^-12 for the history, 0.312 x 2^-12 for the rescaled outputs, half an LSB of e' for the rescaled errors and 0.040 x 2^-12 for the duty average, 735,000 checks. 3,670 freezes and pins and 6,295 counted or uncounted duties fell within the tolerance of a limit, and 1 and 15 of them were decided the other way in fixed point, which the tolerance accepts | `make test` (`test-model`) |
 | Phase and gain margin of the coefficient sets, worst over every N of every set (S of 1, 2, 3, 4, 6 and 12 at 400 kHz, 1 MHz and 2 MHz) | 45 degrees, 6 dB | 49.1 degrees (S 4, 1 MHz), 6.9 dB (S 12, 400 kHz, one phase) | `make test` (`test-model`, `design_coefficients.py`) |
-| Unit testbenches | all pass | nvr_comp and nvr_dpwm, 276,683 checks passed | `make coverage` (its test run) |
-| Top-level tests, both builds | all pass | 188 passed and 2 known failures (below) | `make coverage` (its test run) |
-| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.9% of lines (2664 of 2693), 97.2% of branches (699 of 719), every cover point hit | `make coverage` (`scripts/coverage.py`) |
-| Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 21 of 21 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
+| Unit testbenches | all pass | nvr_comp and nvr_dpwm, 324,049 checks passed | `make coverage` (its test run) |
+| Top-level tests, both builds | all pass | 192 passed and 7 known failures (below) | `make coverage` (its test run) |
+| Line and branch coverage of `rtl/`, merged over both builds and the unit testbenches | 90% each, every cover point hit | 98.9% of lines (2697 of 2726), 97.3% of branches (716 of 736), every cover point hit | `make coverage` (`scripts/coverage.py`) |
+| Proofs, every task in `dv/formal` | all pass, each bounded proof with its depth | 23 of 23 pass. `nvr_phase_bmc` and `nvr_sense_volt_prove` are bounded at 24 cycles and `nvr_dpwm_sink_half` at 40, the covers `nvr_ctrl_cover` and `nvr_sense_volt_cover` reach depth 30 and 24, and every other task is unbounded | `make formal` |
 | Mutants, all 32 rows | every row killed or proved equivalent, at most two waived | 28 killed, M06, M10 and M25 proved equivalent by eqy, M09 waived | `make mutants` |
-| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 25 minutes on 8 cores with nothing else running, the DPC's tests and all 62 mutant rows included, and 143 minutes of CPU time (user and system). The run was not measured on 2 cores | `bash .ci/run` |
-| Large build, cells and flops per unit | none set | see the table below, 187,837 cells and 17,986 flops with every module kept | `make area` |
-| Large build, flat synthesis | 600 MHz at both corners, 30,000 to 45,000 cells (estimate) | 160,975 cells; setup before placement +61.5 ps at the slow corner and +383.7 ps at the fast corner, so `make synth` ends with setup met; hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
-| Small build, cells after synthesis | under 40,000 for a whole-block layout | 71,085 cells and 7,553 flops, from the cell count of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
-| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +1.9 ps (nvr_ctrl, from the input `i_prot_state` to the output `o_target` within the port budgets of `syn/constraints.sdc`), see the table below | `make pnr` |
-| Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` passes on the netlist (within 1% 11,476 cycles after the soft start, worst sense-to-duty latency 19 cycles) | `make gls` |
+| `bash .ci/run`, wall time | 30 minutes (aim), within 120 on 2 cores | 43 minutes on 8 cores with three unit layouts, a synthesis and `make area` running beside it, the DPC's tests and all 62 mutant rows included. CPU time was not recorded, and the run was not measured on 2 cores or with nothing beside it | `bash .ci/run` |
+| Large build, cells and flops per unit | none set | see the table below, 191,145 cells and 18,186 flops with every module kept | `make area` |
+| Large build, flat synthesis | 600 MHz at both corners, 30,000 to 45,000 cells (estimate) | 165,232 cells; setup before placement -31.4 ps at the slow corner (inside nvr_phase, a path whose RTL did not change) and +383.7 ps at the fast corner, so `make synth` ends with setup not met (known issue); hold before placement +23.8 ps slow and -13.3 ps fast, with no clock tree yet. The reset is a false path in this timing, so only the unit layouts time it | `make synth` |
+| Small build, cells after synthesis | under 40,000 for a whole-block layout | 71,837 cells and 7,623 flops, from the cell count of its synthesis step, so the layout runs unit by unit | `make gls` (its synthesis step) |
+| Layout of the small build, unit by unit, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative slack | every unit passes, worst WC setup +8.2 ps (nvr_ctrl, from the input `i_prot_state` to the output `o_target` within the port budgets of `syn/constraints.sdc`), see the table below | `make pnr` |
+| Gate level, small build | reset to known outputs, soft start and regulation | reset from X passes; `soft_start_regulates` passes on the netlist (within 1% 9,827 cycles after the soft start, worst sense-to-duty latency 19 cycles) | `make gls` |
 
 Cells and flops per unit of the large build (`make area`). Keeping every module boundary costs
-about 27,000 cells against the flat synthesis of `make synth` (160,975 cells). The design
+about 26,000 cells against the flat synthesis of `make synth` (165,232 cells). The design
 description discusses which per-phase logic could be shared.
 
 | Unit | Cells | Flops |
 | --- | --- | --- |
-| nvr_comp | 41,313 | 3,302 |
-| nvr_dpwm | 39,739 | 3,388 |
-| nvr_sense | 29,916 | 3,308 |
-| nvr_ctrl | 24,744 | 3,561 |
-| nvr_share | 22,299 | 2,062 |
-| nvr_phase | 19,271 | 1,296 |
-| nvr_prot | 10,505 | 1,045 |
+| nvr_dpwm | 43,482 | 3,592 |
+| nvr_comp | 41,378 | 3,296 |
+| nvr_sense | 29,800 | 3,308 |
+| nvr_ctrl | 24,684 | 3,563 |
+| nvr_share | 22,212 | 2,062 |
+| nvr_phase | 19,133 | 1,296 |
+| nvr_prot | 10,406 | 1,045 |
 | nvr_sync | 50 | 24 |
-| total | 187,837 | 17,986 |
+| total | 191,145 | 18,186 |
 
 Layout of the small build unit by unit (`make pnr`, the units run side by side with
 `NVR_PNR_UNITS`), slack in picoseconds. Every unit has every net routed and no router DRC
-violation. Every unit was laid out from commit 516ca5b, whose RTL, constraints and flow
+violation. Every unit was laid out from commit b9aff23, whose RTL, constraints and flow
 configuration are those of the commits after it. The constraints give each unit port the share of
 the cycle its path leaves to it (see `syn/constraints.sdc`), and time the synchronized stage fault
 input of nvr_prot as the synchronous input it is. No ECO or metal-change script exists in the tree.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| nvr_comp | 24,684 | 3,107.2 | 3.8 | 82.8 | 271.0 | 13.8 | pass |
-| nvr_dpwm | 10,947 | 1,403.8 | 71.7 | 62.5 | 187.8 | 16.6 | pass |
+| nvr_comp | 24,210 | 3,061.0 | 11.4 | 77.6 | 277.5 | 14.4 | pass |
+| nvr_dpwm | 12,814 | 1,617.1 | 22.4 | 64.7 | 162.0 | 15.3 | pass |
 | nvr_share | 11,913 | 1,478.7 | 83.8 | 56.8 | 305.8 | 17.6 | pass |
 | nvr_phase | 6,234 | 761.5 | 60.6 | 31.9 | 268.2 | 18.0 | pass |
 | nvr_prot | 5,559 | 696.5 | 33.5 | 22.7 | 210.1 | 16.0 | pass |
 | nvr_sense | 11,719 | 1,474.8 | 85.1 | 58.2 | 227.4 | 15.4 | pass |
-| nvr_ctrl | 14,305 | 1,788.8 | 1.9 | 62.8 | 153.8 | 17.0 | pass |
+| nvr_ctrl | 14,548 | 1,807.1 | 8.2 | 76.2 | 157.5 | 16.7 | pass |
 
 ## Known issues
 
@@ -194,13 +200,6 @@ fail `make ci`.
   a larger duty limit overshoots past OV in the test. The plant itself (3 mF, 0.2 mOhm ESR, a step
   in one cycle) allows 108 mV at full duty. Two attempts at this target did not meet it, so the
   miss is listed. The same step passes at 2 MHz on both builds and at 400 kHz on the small build.
-- `duty_clamp_windup` fails on the large build, and the rail leaves its window. A `DMAX` of 3600
-  holds the output at 0.63 V under 20 A from the soft start on, so the history freezes from the
-  ramp onward. When the limit is lifted the filter winds up from the frozen level, the output
-  overshoots past the test's bound of 0.82 V to a sampled 1906 codes (0.953 V), OV at 1800 codes
-  trips and the rail goes through the crowbar to hiccup, as the model predicts (`make coverage`).
-  A history clamped at `DMAX` would start the release nearer the duty the load needs, but a clamp
-  of the history cuts the filter's answer to a transient (design review N13).
 - `FEEDFORWARD.VIN_GAIN` is set by software, because the block has no input-voltage sense. The
   preset is meant for a setting within 10% of the stage input voltage. A setting far too high ends
   in OV, and one far too low pulls a pre-charged output down during soft start, where UV is masked
@@ -220,15 +219,34 @@ fail `make ci`.
   1 MHz and 9.3 A at 400 kHz, which never set the valley flag (G18). The average weights duties by
   sample, so with fewer driving phases than samples per period it differs a little from the
   applied duty (G12). A legal `VIN_GAIN` avoids all of this.
-- A soft start with the preset off whose first sample lies above `VTARGET` keeps the clamp of the
-  history, because a phase never sinks before it has sourced and a frozen history would give no
-  first pulse. With a fast `SLEW` the wound-up history can overshoot (into OV at 0x2000 in a
-  reviewer's plant), and a ramp that ends before any negative error is taken leaves an unloaded
-  output above the target until a load draws it down (design review G2, G4). The preset avoids
-  both.
-- In two reviewers' plants a no-load pre-charge on twelve phases at 2 MHz with `MIN_ON` 16 and the
-  preset on was pumped through the body diodes into OV. The preset pre-charge tests run at 1 MHz
-  and pass, and no test runs the case at 2 MHz (design review G14).
+- A `DMAX` committed in run below the duty of a loaded rail freezes the history, and lifting it
+  later answers the whole error as a step: `dmax_lift_after_run_limit` fails on both builds
+  (figures in its known-failure reason in `dv/run_top.py`, `make test`). A pin only for limits
+  that began in soft start was kept because pinning every run excursion cut the fast adds at a
+  load step below UV, and a pin keyed on the partial sum dropped the history (design review H18,
+  H19). A `DMAX` lowered while a rail pins, or a rescale while it pins, moves only `y[n]`, so the
+  history dips below `DMAX` for a while (H19).
+- With the preset off a start above `VTARGET` hands over from a history at `DMIN`. A load on at
+  that point is answered like a preset-off start into load (24 mV below a 0.5 V target with 20 A
+  on two phases in `preset_off_ramp_down_load`, `make test`), and after a descent at no load a
+  later load step is too (design review H12, H22). A commit that lowers `VTARGET` below the
+  output after the first sample does not start a descent (H13), and a phase that a fast add starts
+  during a descent sinks before it has sourced (H16). The preset avoids all of these.
+- At light load the dead time before each rise adds to every pulse, so a preset start at no load
+  rises until the loop has taken the duty down by about `DEAD` counts, and in the light-load band
+  the loop gain is up to 2.75 times its value above `MIN_ON` (design review H4, H6). With
+  `DIODE_EMU` set a skipped period sinks only in its first half, so `preset_precharge_no_load_2mhz`
+  fails: its 0.85 V pre-charge on twelve phases at 2 MHz rises to 0.8756 V against the test's
+  0.860 V before it settles at 0.8 V, with no fault (0.8572 V with `DIODE_EMU` clear, which
+  passes).
+- A descent at no load sinks about a quarter of `Vout * h / L` per phase and period, about
+  0.24 mV/us with two phases at 2 MHz into 3 mF, so `preset_off_ramp_down_no_load` fails its
+  settling bound: from 0.85 V with `SLEW` 0x2000 it is at 0.822 V after 60,000 cycles, with no
+  fault. Its `SLEW` 0 ramp on every phase at 1 MHz settles in 50,700 cycles.
+- After a `DMAX` that held the output from the soft start on is lifted, the pinned history adds
+  only its integral term, so the output comes back without overshoot but slowly:
+  `dmax_lift_after_soft_start` fails its settling bound on the small build (0.7922 V after 60,000
+  cycles against the 1% band, peak 0.7985 V). The large build passes.
 - `a1 * y` saturates the 32-bit partial sum for a history above 2 / a1 of full duty, which from
   the coefficient files is 0.84 for the default set and 0.73 for S 12 at 2 MHz, inside the reset
   `DMAX` of 0.875. A preset or a duty held near that limit therefore does not hold (design review
@@ -254,8 +272,15 @@ fail `make ci`.
 - The add and shed monitor exempts a skipped period on the lowest duty seen since the phase's
   last rise, so a pulse dropped in a period whose duty falls to 0 later is not reported. The
   model does not check pulse placement either.
-- No run of `bash .ci/run` on 2 cores has been measured. Its 143 minutes of CPU time on 8 cores
-  come to at least 72 minutes on 2, so it is not shown that CI fits 120 minutes there.
+- `make synth` misses setup at the slow corner before placement by 31.4 ps on a path inside
+  nvr_phase (`o_phase_state` through the next-state logic back to itself), whose RTL this
+  revision did not change; the previous revision's synthesis met it with +61.5 ps, so the flat
+  synthesis of the changed units moved it. One attempt was made at this revision, and the unit
+  layout of nvr_phase meets timing (table above).
+- No run of `bash .ci/run` on 2 cores has been measured, and the run of this revision was made
+  with layouts beside it and took 43 minutes on 8 cores, past the 30-minute aim. The CPU time of
+  the previous revision's run (143 minutes) comes to at least 72 minutes on 2 cores, so it is not
+  shown that CI fits 120 minutes there.
 
 ## Droop-response and power-capping controller
 
@@ -314,7 +339,7 @@ Measured results of the DPC. Targets are those of the plan.
 | Quantity | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Lint and elaboration, both builds | no warning, no latch but the clock gates, no loop, undriven or multiply driven net | none | `make lint`, `make elab` |
-| Top-level tests, both builds, every model-checked run against the model | all pass | 93 of 93 runs pass (49 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of bb476ff) |
+| Top-level tests, both builds, every model-checked run against the model | all pass | 93 of 93 runs pass (49 tests), every model comparison identical | `make test-dpc-top` (in `bash .ci/run` of 69f19cd) |
 | Droop response | first forced-withheld edge exactly 3 cycles after the emergency code | exactly 3 cycles in every entry of every test, every domain | `make test-dpc-top` (`droop_response`, `emergency_full_ratio`, monitor) |
 | Edge spacing and floor | fewer than 1 edge of error at a constant ratio (2 more per forced skip), at most 64 cycles between enabled edges, 128 across a forced skip | worst spread 0.99998 edges, longest gaps 64 and 128 cycles | `make test-dpc-top` (`edge_spacing`, `ringing_at_floor`, monitor) |
 | Recovery | never faster than `RAMP_STEP` per `RAMP_INTERVAL` | every rise at most one step and at least one interval after the last, with settings of 0 and 1 included (for example 20 rises of at most 3,000 at least 10 cycles apart) | `make test-dpc-top` (`recovery_rate`, monitor) |
