@@ -1097,8 +1097,8 @@ target, and medium where it corrupts a measurement or a record.
      - ``preset_precharge_no_load_2mhz``, ``preset_off_ramp_down_no_load``
    * - H12
      - A preset-off descent that ends with a load on hands over from a history at ``DMIN``. The
-       output crossed the target and dipped 24 mV (0.5 V target, 20 A on two phases) in the
-       project's testbench and 61 mV in a reviewer's plant, and a 40 A step in mid-descent on
+       output crossed the target and dipped 24 mV (0.5 V target, 20 A on two phases) in a scratch
+       run of the project's testbench with its 0.7 V diode, and 61 mV in a reviewer's plant, and a 40 A step in mid-descent on
        twelve phases dipped to 0.56 V in that plant.
      - high
      - Not mended. Without a legal ``VIN_GAIN`` the controller has no level to start from. The

@@ -227,9 +227,10 @@ fail `make ci`.
   H19). A `DMAX` lowered while a rail pins, or a rescale while it pins, moves only `y[n]`, so the
   history dips below `DMAX` for a while (H19).
 - With the preset off a start above `VTARGET` hands over from a history at `DMIN`. A load on at
-  that point is answered like a preset-off start into load (24 mV below a 0.5 V target with 20 A
-  on two phases in `preset_off_ramp_down_load`, `make test`), and after a descent at no load a
-  later load step is too (design review H12, H22). A commit that lowers `VTARGET` below the
+  that point is answered like a preset-off start into load, which dips below the target
+  (`preset_off_ramp_down_load` stays above its UV of 0.406 V at a 0.5 V target, `make test`, but
+  prints no minimum), and after a descent at no load a later load step is too (design review H12,
+  H22). A commit that lowers `VTARGET` below the
   output after the first sample does not start a descent (H13), and a phase that a fast add starts
   during a descent sinks before it has sourced (H16). The preset avoids all of these.
 - At light load the dead time before each rise adds to every pulse, so a preset start at no load
