@@ -30,7 +30,7 @@ DPC_PARAMS_small := -GNUM_DOMAINS=1 -GSENSORS_PER_DOMAIN=2 -GNUM_EVENTS=8 -GNUM_
 
 .PHONY: all ci ci-checks-coverage ci-checks-formal ci-checks-mutants lint lint-format elab test test-header test-model test-units test-top \
 	test-dpc test-dpc-model test-dpc-units test-dpc-top coverage coverage-figures \
-	formal formal-dpc mutants mutants-dpc mutants-draw synth synth-dpc area pnr pnr-dpc gls clean
+	formal formal-dpc mutants mutants-dpc mutants-draw synth synth-nvr synth-dpc area pnr pnr-nvr pnr-dpc gls clean
 
 all: lint elab test
 
@@ -143,7 +143,15 @@ mutants-dpc:
 	$(PYTHON) scripts/mutants.py run --table dv/dpc/mutants.tsv --out $(BUILD)/dpc_mutants --jobs $(MUTANT_JOBS) \
 	  --cxx-opt=$(TEST_CXX_OPT) $(MUTANT_ROWS)
 
+# Synthesis and timing of the large build of the regulator and of the DPC. Both blocks run even
+# when the first fails, and the target fails if either does.
 synth:
+	@status=0; \
+	$(MAKE) synth-nvr || status=1; \
+	$(MAKE) synth-dpc || status=1; \
+	exit $$status
+
+synth-nvr:
 	bash syn/run_synth.sh $(BUILD)/synth
 
 synth-dpc:
@@ -153,13 +161,21 @@ synth-dpc:
 area:
 	bash syn/area.sh $(BUILD)/area
 
-# Layout of the small build unit by unit, and the gate-level checks, outside the per-landing CI
+# Layout of the small build outside the per-landing CI: every unit of the regulator one by one,
+# then the whole DPC. Each block prints its own summary, and the target fails if either misses.
 pnr:
+	@status=0; \
+	$(MAKE) pnr-nvr || status=1; \
+	$(MAKE) pnr-dpc || status=1; \
+	exit $$status
+
+pnr-nvr:
 	bash syn/run_pnr.sh $(BUILD)/pnr
 
 pnr-dpc:
 	NVR_DESIGN=dpc bash syn/run_pnr.sh $(BUILD)/pnr_dpc
 
+# Gate-level checks of the small build's netlist, outside the per-landing CI
 gls:
 	bash syn/run_gls.sh $(BUILD)/gls
 

@@ -8,12 +8,20 @@ export VERILOG_FILES = $(addprefix $(NVR_ROOT)/,$(shell sed -e 's://.*::' -e '/^
 export SDC_FILE = $(NVR_ROOT)/syn/constraints.sdc
 
 # Build selection, large for make synth, small for make pnr. A unit that lacks
-# NUM_PHASES ignores it.
+# NUM_PHASES ignores it. nvr_sync has only a width, which nvr_top sets to the
+# phase count, so it gets that here.
 export NVR_BUILD ?= large
 ifeq ($(NVR_BUILD),small)
-export VERILOG_TOP_PARAMS = NUM_RAILS 1 NUM_PHASES 4
+NVR_RAILS = 1
+NVR_PHASES = 4
 else
-export VERILOG_TOP_PARAMS = NUM_RAILS 2 NUM_PHASES 12
+NVR_RAILS = 2
+NVR_PHASES = 12
+endif
+ifeq ($(DESIGN_NAME),nvr_sync)
+export VERILOG_TOP_PARAMS = WIDTH $(NVR_PHASES)
+else
+export VERILOG_TOP_PARAMS = NUM_RAILS $(NVR_RAILS) NUM_PHASES $(NVR_PHASES)
 endif
 export FLOW_VARIANT = $(NVR_BUILD)_$(DESIGN_NAME)
 
@@ -41,5 +49,13 @@ export NVR_MAX_BUFFER_PERCENT ?= 40
 export PRE_CTS_TCL = $(NVR_ROOT)/syn/repair_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(NVR_ROOT)/syn/repair_hook.tcl
 
+# Floorplan. nvr_sync is 16 cells in the small build, and a core sized from
+# the utilization (about 6 um2) has no room for the hold buffers that CTS adds
+# in front of its flops, so detailed placement fails. It gets a fixed die.
+ifeq ($(DESIGN_NAME),nvr_sync)
+export DIE_AREA = 0 0 10.8 10.8
+export CORE_AREA = 1.08 1.08 9.72 9.72
+else
 export CORE_UTILIZATION = 50
+endif
 export PLACE_DENSITY = 0.60

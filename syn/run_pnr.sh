@@ -9,7 +9,7 @@ mkdir -p "$out"
 out="$(cd "$out" && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
 case "${NVR_DESIGN:-nvr}" in
-  nvr) config=config.mk default_units="nvr_ctrl nvr_sense nvr_comp nvr_share nvr_phase nvr_dpwm nvr_prot" ;;
+  nvr) config=config.mk default_units="nvr_ctrl nvr_sense nvr_comp nvr_share nvr_phase nvr_dpwm nvr_prot nvr_sync" ;;
   dpc) config=dpc_config.mk default_units="nvr_dpc_top" ;;
   *)
     echo "run_pnr: unknown design ${NVR_DESIGN}" >&2
