@@ -5,8 +5,9 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 
 # The stage fault pins of the top are asynchronous and enter through nvr_sync. We bound the wire to
 # the first synchronizer flop to one cycle, clock latency left out, and skip hold, because the
-# pins have no timing to the clock. nvr_prot has a port of the same name, which comes from the
-# synchronizer and is timed like any other input.
+# pins have no timing to the clock. Their minimum and maximum input delays of zero only mark where
+# that bound starts. nvr_prot has a port of the same name, which comes from the synchronizer and
+# is timed like any other input.
 set async_ports {}
 if {[current_design] eq "nvr_top"} {
   set async_ports [get_ports i_stage_fault*]
@@ -49,7 +50,8 @@ set_arrival {?_target* ?_boundary*} 0.45
 set_arrival {?_soft_rising* ?_slew_done*} 0.55
 
 if {[llength $async_ports] > 0} {
-  set_input_delay 0 -clock core_clock $async_ports
+  set_input_delay -max 0 -clock core_clock $async_ports
+  set_input_delay -min 0 -clock core_clock $async_ports
   set_max_delay -ignore_clock_latency $clk_period -from $async_ports
   set_false_path -hold -from $async_ports
 }

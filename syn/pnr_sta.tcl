@@ -1,4 +1,11 @@
-# Post-layout check of one unit: cells, area, slack per corner, unrouted nets
+# Post-layout check of one layout against the sign-off rules
+source [file join [file dirname [info script]] timing_checks.tcl]
+
+foreach corner {WC BC} {
+  if {[llength $::env(${corner}_LIBS)] == 0} {
+    error "no $corner libraries"
+  }
+}
 define_corners WC BC
 foreach lib $::env(WC_LIBS) {
   read_liberty -corner WC $lib
@@ -8,7 +15,12 @@ foreach lib $::env(BC_LIBS) {
 }
 read_db $::env(ODB)
 read_sdc $::env(SDC)
-read_spef $::env(SPEF)
+
+# A SPEF read without a corner lands on the first corner only, so BC would be timed without
+# wires. We read it into each corner.
+foreach corner {WC BC} {
+  read_spef -corner $corner $::env(SPEF)
+}
 set_propagated_clock [all_clocks]
 
 # Standard cells and their area, fill and tap cells left out
@@ -27,10 +39,41 @@ foreach inst [$block getInsts] {
 puts [format "cells %d" $cells]
 puts [format "area %.1f" $area]
 
+# Constraints
+nvr::report_clocks
+nvr::read_written_constraints $::env(REPORT_DIR)/final_constraints.sdc
+nvr::check_port_delays
+nvr::check_endpoints
+nvr::check_timing_graph
+
+# Nets with two or more connections and no wire capacitance at a corner
+set nets [get_nets *]
 foreach corner {WC BC} {
-  set setup [sta::worst_slack -max -corner $corner]
-  set hold [sta::worst_slack -min -corner $corner]
-  puts [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
+  set scene [sta::find_scene $corner]
+  set bare 0
+  foreach net $nets {
+    if {[llength [get_pins -quiet -of_objects $net]] + [llength [sta::Net_ports $net]] < 2} {
+      continue
+    }
+    if {[sta::Net_wire_capacitance $net $scene max] <= 0.0} {
+      incr bare
+    }
+  }
+  puts "parasitics $corner missing $bare"
+}
+
+# Slack per corner
+foreach corner {WC BC} {
+  set figures {}
+  foreach bound {max min} {
+    set slack [sta::worst_slack -$bound -corner $corner]
+    if {[nvr::untimed $slack]} {
+      lappend figures none
+    } else {
+      lappend figures [format %.1f $slack]
+    }
+  }
+  puts "corner $corner setup [lindex $figures 0] hold [lindex $figures 1]"
 }
 
 # Signal nets with two or more pins and no routed wire
