@@ -351,8 +351,12 @@ I + 12  a1          y[n]           I + 17    p[n+1], complete in cycle I + 19
 operands are the rescaled history values (see `History freeze and rescale`_). ``a1 y[n]`` goes last
 because it needs ``y[n]`` from the history stage, which is ready in cycle ``I + 8``, or in
 ``I + 12`` after a rescale. The history shifts when it issues, so only two past errors and two past
-outputs are stored. The ``b0`` product is registered at the MAC output in ``I + 6``, so the 33-bit
-saturating add of ``I + 7`` starts from a flop. The history select, the boost and duty clamp, and
+outputs are stored. The ``b0`` product is registered at the MAC output in ``I + 6``, and the
+33-bit saturating add is split across that register. The low 16 bits are added beside it, against
+the partial as it will stand in ``I + 7``, and the high bits with the carry and the saturation
+follow in ``I + 7``. This holds because a rail's products arrive two cycles apart, so the partial
+never changes in the cycle a product arrives. The one exception is the preset load, and there the
+low half takes ``Y0``. The assertion ``a_product_spacing`` checks the spacing. The history select, the boost and duty clamp, and
 the two on-time stages take one cycle each, and the duty is traced in ``I + 11``.
 
 Boost needs only the raw ``e[n]`` and its settings, so it is computed in two stages from the start.
@@ -504,11 +508,11 @@ formed from ``e'[n]``, and a frozen output enters the history with an error of 0
 The rescale has a multiplier of the rail's own that takes one operand per cycle. The operand is
 registered in the cycle it is taken, and four stages follow. The first forms ``y - R`` in 33 bits,
 or passes an error as it is, together with three times that value. The second multiplies it by the
-two bytes of ``r`` in radix 4, with the rounding constant added to the low product. Each pair of
-bits of ``r`` selects 0, 1, 2 or 3 times the difference, so a byte product adds four rows instead
-of eight. The digit selects are registered from ``ratio_r`` one cycle after it, in time for the
-first product in ``s + 3``. The third adds the two products and ``R << 12``
-and shifts by 12, and the fourth saturates to 32 bits for an output or 24 bits for an error and
+two bytes of ``r`` in radix 4, with the rounding constant added to the low product and
+``R << 4`` to the high one. Each pair of bits of ``r`` selects 0, 1, 2 or 3 times the
+difference, so a byte product adds four rows instead of eight. The digit selects are registered
+from ``ratio_r`` one cycle after it, in time for the first product in ``s + 3``. The third adds
+the two products, which places ``R`` at ``R << 12``, and shifts by 12, and the fourth saturates to 32 bits for an output or 24 bits for an error and
 writes the value back into the register it came from. A ``Y0`` that stands in the history is
 written into ``y1_r`` or ``y2_r`` and its preset tag is cleared. Because ``R`` is added and the
 value saturated inside the pipeline, every history register is loaded from a flop stage and feeds
@@ -643,10 +647,13 @@ cycle before. This keeps a popcount off the update path, which already ends at t
 Isolation and restore
 ~~~~~~~~~~~~~~~~~~~~~
 
-Isolation is applied first. Every add of the update then fills toward one goal, and each candidate
-has a rank, the count of present phases and of candidates ahead of it. It is taken when its rank is
-below the goal. For a shedding phase the unused phases count as ahead, so each rank is still one
-popcount of two masks. A sized add and a load shed never meet, because of ``below_only``, and a
+Isolation is applied first. A move only ever names a healthy phase of its own rail, so the state
+update tests the moves ahead of isolation and assignment, which keeps the late add decision next
+to the state register without changing the outcome. Every add of the update fills toward one goal,
+and each candidate has a rank, the count of healthy phases that are present or are candidates
+ahead of it. It is taken when its rank is below the goal. For a shedding phase every phase that is
+not shedding counts as ahead, so each rank is one popcount of a masked set. Without an add the goal
+is the minimum, so the restore rule needs no compare of its own. A sized add and a load shed never meet, because of ``below_only``, and a
 fast add masks the load shed. Every other pair is kept apart by the counts, because an add needs
 ``N`` below its goal and a shed needs ``N`` above the minimum (load) or above the maximum
 (``PHASE_MAX``). An add and a shed therefore never happen in the same update. Taking a waking phase

@@ -529,16 +529,29 @@ module nvr_comp_rail
 
   // Accumulation
   //
-  // We register each product before the saturating add so that the 33-bit adder starts at a flop.
-  // This costs the duty one cycle, and the partial is still complete a cycle before the next b0
-  // product is added. A frozen output starts the next partial from 0 instead of b1 e'[n].
-  logic                    product_valid_r;
-  mac_op_e                 product_op_r;
-  logic signed [ACC_W-1:0] product_r;
-  logic                    partial_done_r;
-  logic signed [ACC_W-1:0] partial_r;
-  logic signed [ACC_W-1:0] output_r;
-  logic                    output_valid_r;
+  // We register each product before the saturating add and split the 33-bit add across that
+  // register. The low halves are added as the product arrives, against the partial of the next
+  // cycle, and the high halves with their carry and the saturation one cycle later. This costs the
+  // duty one cycle, and the partial is still complete a cycle before the next b0 product is added.
+  // A frozen output starts the next partial from 0 instead of b1 e'[n].
+  //
+  // The early low half relies on the products of one rail coming back two cycles apart, in the
+  // slots opposite its own, so no product changes the partial in the cycle another one arrives.
+  // Only the preset can, and we take y0 for it.
+  localparam int HALF_ACC_W = ACC_W / 2;
+
+  logic                         product_valid_r;
+  mac_op_e                      product_op_r;
+  logic signed [     ACC_W-1:0] product_r;
+  logic        [HALF_ACC_W-1:0] partial_low;
+  logic        [  HALF_ACC_W:0] sum_low_r;
+  logic        [  HALF_ACC_W:0] sum_high;
+  logic signed [       ACC_W:0] sum;
+  logic signed [     ACC_W-1:0] accumulated;
+  logic                         partial_done_r;
+  logic signed [     ACC_W-1:0] partial_r;
+  logic signed [     ACC_W-1:0] output_r;
+  logic                         output_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
@@ -551,9 +564,20 @@ module nvr_comp_rail
   end
 
   // Product data carries no reset, product_valid_r qualifies it
+  assign partial_low = preset_load_r ? y0_r[HALF_ACC_W-1:0] : partial_r[HALF_ACC_W-1:0];
+
   always_ff @(posedge i_clk) begin
     product_r <= i_product;
+    sum_low_r <= (HALF_ACC_W + 1)'(partial_low) + (HALF_ACC_W + 1)'(i_product[HALF_ACC_W-1:0]);
   end
+
+  assign sum_high = (HALF_ACC_W + 1)'($signed(
+      partial_r[ACC_W-1:HALF_ACC_W]
+  )) + (HALF_ACC_W + 1)'($signed(
+      product_r[ACC_W-1:HALF_ACC_W]
+  )) + (HALF_ACC_W + 1)'(sum_low_r[HALF_ACC_W]);
+  assign sum = {sum_high, sum_low_r[HALF_ACC_W-1:0]};
+  assign accumulated = sat_acc(sum);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !accept) begin
@@ -568,9 +592,9 @@ module nvr_comp_rail
         partial_r <= y0_r;
       end else if (product_valid_r) begin
         case (product_op_r)
-          OP_B0:   output_r <= sat_add(partial_r, product_r);
+          OP_B0:   output_r <= accumulated;
           OP_B1:   partial_r <= frozen_r ? '0 : product_r;
-          default: partial_r <= sat_add(partial_r, product_r);
+          default: partial_r <= accumulated;
         endcase
       end
     end
@@ -770,7 +794,7 @@ module nvr_comp_rail
   logic signed   [    HALF_PRODUCT_W-1:0] rescale_high;
   logic signed   [    HALF_PRODUCT_W-1:0] rescale_low_r;
   logic signed   [    HALF_PRODUCT_W-1:0] rescale_high_r;
-  logic signed   [             ACC_W-1:0] rescale_level_r;
+  logic signed   [             ACC_W-1:0] rescale_level;
   logic signed   [     RESCALE_SUM_W-1:0] rescale_sum;
   logic signed   [        RESCALED_W-1:0] rescaled_r;
   logic                                   rescaled_fits_output;
@@ -830,18 +854,18 @@ module nvr_comp_rail
     end
   end
 
+  assign rescale_level = rescale_output_r[1] ? level_r : '0;
+
   always_comb begin
     rescale_low  = HALF_PRODUCT_W'(RESCALE_ROUND);
-    rescale_high = '0;
+    rescale_high = HALF_PRODUCT_W'(rescale_level) <<< (RATIO_FRAC - RATIO_HALF_W);
     for (int digit = 0; digit < HALF_DIGITS; digit++) begin
       rescale_low += HALF_PRODUCT_W'(rescale_row[digit]) <<< (DIGIT_W * digit);
       rescale_high += HALF_PRODUCT_W'(rescale_row[HALF_DIGITS+digit]) <<< (DIGIT_W * digit);
     end
   end
 
-  assign rescale_sum = RESCALE_SUM_W'(rescale_low_r)
-      + (RESCALE_SUM_W'(rescale_high_r) <<< RATIO_HALF_W)
-      + (RESCALE_SUM_W'(rescale_level_r) <<< RATIO_FRAC);
+  assign rescale_sum = RESCALE_SUM_W'(rescale_low_r) + (RESCALE_SUM_W'(rescale_high_r) <<< RATIO_HALF_W);
 
   // Rescale data carries no reset, rescale_valid_r qualifies it. The digit selects follow ratio_r
   // by a cycle, which still has them in place for the first product in s + 3.
@@ -856,7 +880,6 @@ module nvr_comp_rail
     rescale_triple_r <= TRIPLE_W'(rescale_diff) + (TRIPLE_W'(rescale_diff) <<< 1);
     rescale_low_r <= rescale_low;
     rescale_high_r <= rescale_high;
-    rescale_level_r <= rescale_output_r[1] ? level_r : '0;
     rescaled_r <= RESCALED_W'(rescale_sum >>> RATIO_FRAC);
   end
 
@@ -1778,6 +1801,15 @@ module nvr_comp_rail
   endproperty
   a_rescale_write_apart :
   assert property (p_rescale_write_apart);
+
+  // The low half of a sum is formed a cycle ahead, so no product may arrive while the partial
+  // takes another product
+  property p_product_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    accept && product_valid_r && (product_op_r != OP_B0) |-> !i_product_valid;
+  endproperty
+  a_product_spacing :
+  assert property (p_product_spacing);
 `endif
 
 endmodule

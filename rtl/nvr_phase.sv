@@ -136,14 +136,16 @@ module nvr_phase
       rail = rail_map[p];
       state_nxt[p] = state_r[p];
 
-      if (i_isolated[p]) begin
-        state_nxt[p] = PHASE_ISOLATED;
-      end else if (!i_phase_assign[p]) begin
-        state_nxt[p] = PHASE_OFF;
-      end else if (activate[rail][p]) begin
+      // A move only ever names a healthy phase of its own rail, so the moves can come ahead of
+      // isolation and the map. That keeps the late add decision next to the register.
+      if (activate[rail][p]) begin
         state_nxt[p] = PHASE_ACTIVE;
       end else if (wake[rail][p]) begin
         state_nxt[p] = PHASE_WAKE;
+      end else if (i_isolated[p]) begin
+        state_nxt[p] = PHASE_ISOLATED;
+      end else if (!i_phase_assign[p]) begin
+        state_nxt[p] = PHASE_OFF;
       end else if (clear[rail]) begin
         state_nxt[p] = PHASE_OFF;
       end else if (shed[rail][p]) begin

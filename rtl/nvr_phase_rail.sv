@@ -212,24 +212,26 @@ module nvr_phase_rail
     end
   end
 
-  // A candidate's fill rank is the count of present phases and of candidates ahead of it,
-  // compared directly with the goal so that no subtract or second count sits between the
-  // isolation and the new state. Unused phases rank ahead of every shedding one, so the rank of
-  // a shedding phase counts the unused ones with the present ones, and every rank stays a
-  // count of two masks.
+  // A candidate's fill rank is the count of healthy phases that are present or are candidates
+  // ahead of it, compared directly with the goal so that no subtract sits between the isolation
+  // and the new state. Unused phases rank ahead of every shedding one, so a shedding phase has
+  // every phase but the shedding ones above it ahead. The phases ahead depend on the states
+  // alone, so every rank is one count of a masked set.
   logic [NUM_PHASES-1:0][RANK_W-1:0] healthy_rank;
   logic [NUM_PHASES-1:0][RANK_W-1:0] fill_rank;
 
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       logic [NUM_PHASES-1:0] below;
+      logic [NUM_PHASES-1:0] ahead;
       below = (NUM_PHASES'(1) << p) - NUM_PHASES'(1);
-      healthy_rank[p] = count_ones(healthy & below);
-      if (unused[p]) begin
-        fill_rank[p] = count_wide(WIDE'({unused & below, keep}));
+      if (i_shedding[p]) begin
+        ahead = ~i_shedding | below;
       end else begin
-        fill_rank[p] = count_wide(WIDE'({reclaim & below, keep | unused}));
+        ahead = i_waking | i_active | (~i_shedding & below);
       end
+      healthy_rank[p] = count_ones(healthy & below);
+      fill_rank[p] = count_ones(healthy & ahead);
     end
   end
 
@@ -278,15 +280,16 @@ module nvr_phase_rail
     end
   end
 
-  assign add_want = auto_run && verdict_r && above_r && (add_hits_step >= debounce_count) &&
-                    (keep_count < RANK_W'(max_count));
+  // The sized add is not held back at the maximum here, because its goal never exceeds the
+  // maximum and an add fills only below its goal. That keeps the present count off the goal.
+  assign add_want = auto_run && verdict_r && above_r && (add_hits_step >= debounce_count);
   assign shed_want = auto_run && verdict_r && below_only && (shed_hits_step >= debounce_count) &&
                      (keep_count > RANK_W'(min_count)) && !holding && !fast_go;
   assign limit_shed = run_normal && verdict_r && (keep_count > RANK_W'(max_count));
 
   // Merge, every add fills up to one goal
   logic [RANK_W-1:0] goal;
-  logic              restore;
+  logic              adding;
   logic              filling;
   logic              do_shed;
   logic              moved;
@@ -301,8 +304,10 @@ module nvr_phase_rail
     end
   end
 
-  assign restore = regulate && (keep_count < RANK_W'(min_count));
-  assign filling = (restore || add_want || fast_go) && (keep_count < goal) && (candidate != '0);
+  // The restore rule needs no count of its own. Without an add the goal is the minimum, so the
+  // compares with the goal find a regulating rail short of phases.
+  assign adding  = regulate || add_want || fast_go;
+  assign filling = adding && (keep_count < goal) && (candidate != '0);
   assign do_shed = regulate && (shed_want || limit_shed) && (shed_target != '0);
   assign moved   = filling || do_shed || fast_go;
 
@@ -333,7 +338,8 @@ module nvr_phase_rail
     for (int p = 0; p < NUM_PHASES; p++) begin
       logic chosen;
       logic still_running;
-      chosen = filling && candidate[p] && (fill_rank[p] < goal);
+      // A rank below the goal puts the present count below it as well
+      chosen = adding && candidate[p] && (fill_rank[p] < goal);
       still_running = reclaim[p] && i_phase_running[p] && !i_shed_done[p];
       o_activate[p] = (entry && healthy[p] && (healthy_rank[p] < RANK_W'(max_count))) ||
                       (chosen && still_running);
@@ -344,11 +350,8 @@ module nvr_phase_rail
 
   assign o_clear = rail_drop || entry;
 
-  // Count after the update, an add fills up to its goal or to every candidate
+  // Count after the update, an add fills up to its goal or to every healthy phase
   logic [RANK_W-1:0] count_nxt;
-  logic [RANK_W-1:0] fill_count;
-
-  assign fill_count = count_ones(keep | candidate);
 
   always_comb begin
     if (rail_drop) begin
@@ -356,7 +359,7 @@ module nvr_phase_rail
     end else if (entry) begin
       count_nxt = (healthy_count < RANK_W'(max_count)) ? healthy_count : RANK_W'(max_count);
     end else if (filling) begin
-      count_nxt = (fill_count < goal) ? fill_count : goal;
+      count_nxt = (healthy_count < goal) ? healthy_count : goal;
     end else if (do_shed) begin
       count_nxt = keep_count - 1'b1;
     end else begin
@@ -420,13 +423,13 @@ module nvr_phase_rail
   sized_add_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (filling && add_want && !fast_go && (size_goal > RANK_W'(min_count))) |->
-      (count_nxt == ((fill_count < size_goal) ? fill_count : size_goal)));
+      (count_nxt == ((healthy_count < size_goal) ? healthy_count : size_goal)));
 
   // A fast add fills to the maximum, or takes every candidate
   fast_add_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (filling && fast_go) |->
-      (count_nxt == ((fill_count < RANK_W'(max_count)) ? fill_count : RANK_W'(max_count))));
+      (count_nxt == ((healthy_count < RANK_W'(max_count)) ? healthy_count : RANK_W'(max_count))));
 `endif
 
 endmodule
